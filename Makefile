@@ -1,0 +1,71 @@
+# Foula-TTE build and test targets
+SHELL      := /bin/bash
+NPROC      ?= $(shell nproc)
+BUILD      ?= build
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+PYTHON     ?= python3
+SEED       ?= 1
+
+RTL_F      := rtl/fl_tte.f
+RTL_SRC    := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f rtl/*/*.f)
+
+# Simulation builds: assertions on, X and initial values randomized per seed
+VSIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+              --x-assign unique --x-initial unique -O2 \
+              -CFLAGS "-O2 -std=c++17" --build-jobs $(NPROC) -Irtl -Idv/tb -Idv/model
+
+UNITS      := bufmgr compress protocol
+
+.SECONDEXPANSION:
+.PHONY: all ci lint elab test unit top cluster clean
+all: ci
+
+ci: lint elab test
+
+# LINT
+lint:
+	$(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME --top-module fl_tte \
+	  rtl/lint_waivers.vlt -f $(RTL_F)
+	$(SLANG) --top fl_tte -f $(RTL_F)
+
+# ELABORATION
+elab:
+	mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	$(PYTHON) syn/check_elab.py $(BUILD)/elab/yosys.log
+
+# UNIT TESTBENCHES
+$(BUILD)/unit/%/Vtb_%: $(RTL_SRC) $$(wildcard dv/unit/$$*/*)
+	mkdir -p $(@D)
+	$(VERILATOR) $(VSIM_FLAGS) --Mdir $(@D) --top-module tb_$* -o Vtb_$* \
+	  -f $(RTL_F) $(wildcard dv/unit/$*/*.sv) $(wildcard dv/unit/$*/*.c dv/unit/$*/*.cpp) -Idv/unit/$*
+
+unit: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb_$(u))
+
+# TOP-LEVEL AND CLUSTER TESTBENCHES
+TOP_SV     := $(wildcard dv/tb/*.sv)
+MODEL_C    := $(wildcard dv/model/*.c)
+$(BUILD)/top/Vtb_top: $(RTL_SRC) $(TOP_SV) $(MODEL_C) $(wildcard dv/model/*.h dv/tb/*.c)
+	mkdir -p $(@D)
+	$(VERILATOR) $(VSIM_FLAGS) --Mdir $(@D) --top-module tb_top -o Vtb_top \
+	  -f $(RTL_F) dv/tb/fl_tb_pkg.sv $(filter-out dv/tb/fl_tb_pkg.sv,$(TOP_SV)) \
+	  $(MODEL_C) $(wildcard dv/tb/*.c)
+
+top: $(BUILD)/top/Vtb_top
+
+CLUSTER_SV := $(wildcard dv/cluster/*.sv)
+$(BUILD)/cluster/Vtb_cluster: $(RTL_SRC) $(CLUSTER_SV) $(MODEL_C) $(wildcard dv/model/*.h dv/cluster/*.c)
+	mkdir -p $(@D)
+	$(VERILATOR) $(VSIM_FLAGS) --Mdir $(@D) --top-module tb_cluster -o Vtb_cluster \
+	  -f $(RTL_F) $(CLUSTER_SV) $(MODEL_C) $(wildcard dv/cluster/*.c)
+
+cluster: $(BUILD)/cluster/Vtb_cluster
+
+# TESTS
+test: unit top cluster
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(NPROC) --seed $(SEED)
+
+clean:
+	rm -rf $(BUILD)

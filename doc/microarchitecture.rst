@@ -1,0 +1,147 @@
+Microarchitecture
+=================
+
+The core is eight units on one clock (``i_clk``) and one synchronous
+active-low reset (``i_rst_n``). Types and field layouts live in ``fl_pkg``.
+The top, ``fl_tte``, holds nothing but wiring. This note states the contracts
+between units. What is seen at the ports is in the interface specification.
+
+Units
+-----
+
+========================  ============  ==============================================
+unit                      module        job
+========================  ============  ==============================================
+Ingress parser            fl_ingress    one per port, AXI4-Stream slave, stamps, parse,
+                                        PCF checks, word gathering, cell writes, commit
+Forwarding and policing   fl_forward    VL lookup and port binding, TT receive window,
+                                        RC policers
+Buffer manager            fl_bufmgr     four banks, bank arbitration, free list, links,
+                                        metadata, reference counts, quotas, enqueue
+Egress scheduler          fl_egress     schedule RAM, TT slots, RC, BE and PCF queues,
+                                        guard band, frame reader, TC patch, AXI master
+Local clock               fl_clock      free-running timer, synchronized clock, cycle
+                                        counters
+Compression engine        fl_compress   four processes, windows, sorter, FTA, tcp
+Protocol state machine    fl_protocol   permanence queue, role state machines,
+                                        acceptance, corrections, dispatch
+Registers                 fl_regs       APB4, configuration, tables, counters, IRQ
+========================  ============  ==============================================
+
+Common modules: ``fl_ram_sp`` (one-port, registered read), ``fl_ram_1r1w``
+(one write and one registered read port, old data on a same-address
+collision), ``fl_fifo`` (show-ahead, flops) and ``fl_rr_arb``.
+
+Handshake rules
+---------------
+
+Every internal channel follows one of four patterns.
+
+* **valid/ready.** A transfer happens in a cycle where both are high. The
+  source holds its payload stable while valid is high and ready is low.
+  Channels: lookup, check, alloc, write, commit, read request, release, PCF
+  record.
+* **Pulse.** One-cycle valid, no backpressure; the sink must take it.
+  Channels: lookup, check and alloc responses, read data, enqueue, released
+  permanence record, compressed PCF, engine PCF descriptor, clock commands,
+  drop events.
+* **Table request.** The register block raises ``tbl_valid`` with a stable
+  request and holds it until the owner pulses ``tbl_done`` (with ``tbl_rdata``
+  for a read). ``tbl_valid`` is low for at least one cycle after ``tbl_done``.
+* **Level.** Configuration, time and status. These are registered at the
+  source.
+
+Each ingress port has at most one lookup, one check and one allocation in
+flight. Read requests may be pipelined; read data returns exactly
+``BUF_RD_LAT`` (2) cycles after the grant, in grant order.
+
+Time signals
+------------
+
+======================  =======  ===============================================
+signal                  format   meaning
+======================  =======  ===============================================
+``free_time``           64.16    free-running timer, never stepped
+``ctime``               32.16    synchronized time within the integration cycle
+``cycle``               8 bits   integration cycle number
+``cluster_time``        64.0     synchronized time at the start of this cycle
+``cycle_start``         pulse    ``ctime`` wrapped to the next cycle this cycle
+``cluster_start``       pulse    ``cycle`` wrapped from cluster length - 1 to 0
+``synced``              level    protocol in SYNC or STABLE, or role standalone
+======================  =======  ===============================================
+
+The clock adds ``period`` (2^-28 ns) every cycle to the free-running
+accumulator and ``period + rate_trim`` to the synchronized one. Carries of
+the 92-bit accumulators are split and registered so that no carry chain is
+longer than 32 bits in a cycle. All time outputs of one cycle are mutually
+consistent.
+
+Ingress to forwarding
+---------------------
+
+The lookup request carries the VL ID (DA bytes 4..5) once the DA is in and
+the marker (DA bytes 0..3) has matched. The response gives ``hit`` and the
+entry. A miss carries ``DROP_UNKNOWN_VL`` (entry invalid or tag mismatch) or
+``DROP_WRONG_PORT`` (entry's ingress port differs from the requester).
+
+The check request is sent at the end of a TT or RC frame that is still alive.
+For TT it checks ``synced`` (``DROP_TT_UNSYNC``) and the active bank's slot
+window ``open <= arr_ctime.ns <= close`` (``DROP_TT_WINDOW``). For RC it runs
+the GCRA policer (``DROP_RC_CONTRACT``). A frame dropped for any other reason
+sends no check and does not advance its policer.
+
+Ingress to buffer
+-----------------
+
+Allocation returns one cell, linking it behind ``prev`` unless ``first``. The
+buffer manager applies every quota and the TT reserve and answers
+``DROP_QUOTA`` or ``DROP_BUFFER_FULL`` when refused. Word ``w`` of cell ``c``
+is stored in bank ``(w + c) mod 4`` at address ``2c + w div 4``. The commit
+carries the descriptor, destination mask and cell count. With ``drop`` set it
+releases the cells held (possibly none) and undoes their quota charges.
+Otherwise the reference count is set to the popcount of the mask and one
+enqueue pulse carries the descriptor and mask to egress. A commit with an
+empty mask is a drop without a reason.
+
+Buffer to egress
+----------------
+
+Egress port blocks each take at most one enqueue per cycle and never refuse
+one. Reads carry ``tt`` for TT prefetch. Per bank the grant order is TT
+reads, other reads, then writes, round robin within each group. The read
+response carries the cell's link. A release names a frame's head cell. The
+buffer manager decrements the frame's reference count and, at zero, walks the
+chain back to the free list and returns the quota charges.
+
+Engine to egress
+----------------
+
+The protocol engine pushes a PCF descriptor when the free-running timer
+reaches its reference time. Egress queues it on every port in the mask
+(depth 4, a full queue drops it) and builds the frame at transmission:
+DA = {marker, PCF VL}, SA from the register, EtherType, then the PCF fields.
+The transparent clock written is ``tc_stored + stamp + static_delay`` where
+``stamp`` is the egress first-beat handshake on the free-running timer. The
+same patch is made to forwarded frames whose descriptor has ``pcf`` set.
+
+Protocol and compression
+------------------------
+
+Ingress sends a record for every PCF that passed its checks, whatever the
+role. The protocol engine computes permanence points, releases records in
+order and hands INs and CAs from SM-kind VLs to ``fl_compress`` when the role
+is CM. Compressed PCFs come back as pulses at least ``Tco`` minimum before
+their compression point. All dispatch is done by ``fl_protocol``.
+
+Clock commands
+--------------
+
+The protocol engine issues at most one command (step, rate, load) in any
+four consecutive cycles. A step or load issued in cycle k is exact as if
+applied in cycle k: the clock compensates its own pipeline, and its outputs
+show the result no later than cycle k + 4. A load sets the cycle number,
+the cluster time and the cycle time that the clock would have shown in
+cycle k. A step adds to the cycle time with carry into the cycle number and
+cluster time in either direction. A rate command sets the trim used from
+the next cycle on. A software step from the register block is handled like
+a protocol step; if both come in one cycle the clock applies both.
