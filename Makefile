@@ -19,7 +19,7 @@ VSIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 UNITS      := bufmgr compress protocol
 
 .SECONDEXPANSION:
-.PHONY: all ci lint elab test unit top cluster clean
+.PHONY: all ci lint elab test unit top cluster model clean
 all: ci
 
 ci: lint elab test
@@ -66,6 +66,19 @@ cluster: $(BUILD)/cluster/Vtb_cluster
 # TESTS
 test: unit top cluster
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(NPROC) --seed $(SEED)
+
+# PROTOCOL MODELS (outside CI; Debian package rumur)
+MODELS     := coldstart bufown
+model: $(foreach m,$(MODELS),$(BUILD)/model/$(m).done)
+
+$(BUILD)/model/%.done: dv/model/murphi/%.m
+	mkdir -p $(@D)
+	rumur --deadlock-detection stuck --output $(BUILD)/model/$*.c $<
+	cc -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
+	timeout 300 $(BUILD)/model/$* > $(BUILD)/model/$*.out 2>&1; \
+	  status=$$?; tail -4 $(BUILD)/model/$*.out; \
+	  grep -q "No error found" $(BUILD)/model/$*.out && test $$status -eq 0
+	touch $@
 
 clean:
 	rm -rf $(BUILD)

@@ -199,7 +199,9 @@ The slot-timing table of the active bank gives each slot an open and a close
 offset in ns within the integration cycle. A TT frame passes when the whole
 ns of its arrival's cycle time ``t`` satisfy ``open <= t <= close``. When
 ``open > close`` the window wraps through the cycle start and ``t`` passes
-when ``t >= open`` or ``t <= close``.
+when ``t >= open`` or ``t <= close``. The bank used is the one active when
+the frame's last beat has been received, so a frame whose reception spans a
+swap is checked against the new bank.
 
 RC policing
 ~~~~~~~~~~~
@@ -460,7 +462,10 @@ CM:
   least INT_THRESHOLD bits. A CS is relayed at once, adding its residence to
   the TC, and the CM enters COLD_START.
 * COLD_START: relays every CS, compresses CAs and INs. Its compressed CA
-  with at least INT_THRESHOLD bits is dispatched and aligns the CM. Its
+  with at least INT_THRESHOLD bits is dispatched and aligns the CM. Only a
+  CM in COLD_START dispatches a compressed CA. CA processes still open when
+  it aligns or integrates are discarded, because they belong to other
+  cold-start rounds and would align SMs on another cycle 0. Its
   compressed IN with at least INT_THRESHOLD bits integrates it as in
   INTEGRATE, so a CM that misses a cold start joins from the INs of a
   running cluster.
@@ -660,4 +665,7 @@ Software must keep these, and the behaviour is undefined otherwise:
 * TT instants keep out of ``[correction point, correction point + Π]`` and
   lie at least 64 cycles plus the frame's receive time after the slot's
   receive-window close;
-* every PCF VL has class RC and its own policer.
+* every PCF VL has class RC and its own policer;
+* CA_TIMEOUT is shorter than LOSS_CYCLES x CYCLE_LEN, so a node that
+  aligned alone loses sync only after every SM waiting on its round has
+  aligned or timed out.

@@ -1,0 +1,194 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it. They worked concrete cases through the plan and reported only faults
+they could show. A second reading of the plan against the requirements added
+the cases marked S. Each row gives the failing case, its severity, the fix
+and the test or run that covers it. A covering test that does not exist yet
+or does not pass is listed in the known-issues list.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - One faulty SM sends four INs with its own bit and made-up cycle
+       numbers just before the good INs become permanent. Each opens a
+       compression process, the good points find none free, and every node
+       sees a clique.
+     - critical
+     - A membership bit may have opened at most one live process. A
+       synchronized CM compresses only INs of its current and next cycle.
+       PCF VLs are policed per source.
+     - ``compress/babbler``, ``compress/syncfilter``,
+       ``cluster/babbling_sm``
+   * - R2
+     - A babbler on port 3 sends on port 5's RC VL and spends its policer
+       credit, fills another node's TT slot, or forges an IN with another
+       SM's bit so the real point is deduplicated away.
+     - critical
+     - Each VL entry names its ingress port, and a PCF VL the SM bit it may
+       carry. Mismatches are dropped under their own reasons before quota,
+       policer, slot or permanence queue.
+     - ``top/errors``, ``top/spoofing``
+   * - R3
+     - SM1 to CM1 takes 18 us and CM1 to SM2 12 us with Dmax 26 us. The
+       relayed CS reaches SM2 with a TC of 30 us and is dropped, so the
+       cluster never cold-starts.
+     - critical
+     - A CS received by an SM or SC is checked against 2 Dmax. Every other
+       PCF is checked against Dmax.
+     - ``cluster/relayed_cs_two_hops``
+   * - R4
+     - A CM reset in mid-traffic integrates on a point whose cluster time is
+       2^40 ns off and passes the wrong time on.
+     - major
+     - The cluster time is part of the compression key, and a synchronized
+       node treats a PCF with another cluster time as out of window.
+     - ``cluster/lying_cluster_time``
+   * - R5
+     - TT receive windows lived in the unbanked VL table, so rewriting one
+       before a schedule swap drops frames on the old plan or the new.
+     - major
+     - Receive windows live in a slot-timing table banked with the
+       schedules.
+     - ``top/swap_window``
+   * - R6
+     - Cable and MAC delay never entered the transparent clock. SMs on
+       0.5 us and 25 us cables have permanence points 24.5 us apart at the
+       CM for clocks that agree.
+     - critical
+     - A per-port static-delay register is added to the TC at transmit. The
+       link model only delays frames.
+     - ``top/pcf_forward``, ``cluster/exp1``
+   * - R7
+     - SM1 times out first and sends CS. SM2 to SM4, still integrating,
+       answer with CAs but only COLD_START aligns, so they stay in
+       COLD_START forever.
+     - critical
+     - Answering a CS from INTEGRATE or COLD_START moves an SM to CA_WAIT,
+       which aligns on the compressed CA and times out back. COLD_START also
+       integrates on a compressed IN. Synchronized nodes ignore CS and CA.
+     - ``protocol/sm_coldstart``, ``cluster/staggered_power_up``
+   * - R8
+     - The reference time of an engine PCF was a synchronized-clock point
+       while egress added a free-running stamp, so every IN left with a TC
+       near the difference of the two clocks.
+     - major
+     - Every dispatch time is on the free-running timer and is converted
+       when the descriptor is made.
+     - assertion in ``fl_protocol``, ``cluster/clock_offset_seconds``
+   * - R9
+     - A BE frame that ends 5 ns before an instant 100 ns after the
+       correction point is still on the wire after a +175 ns step.
+     - major
+     - Corrections are steps at the correction point. A frame that spans it
+       adds Π to its guard band, and schedules keep instants out of the Π
+       after it.
+     - ``top/flood``
+   * - R10
+     - At a TT window's end eight ports start frames at once and every first
+       word sits in bank 0, so the last reader starts 17 cycles late.
+     - critical
+     - Only prefetched frames start, the wire end is anchored at the
+       first-beat handshake, start latency is part of the guard band, egress
+       reads beat ingress writes, and the start bank rotates with the cell.
+     - ``top/flood``, ``bufmgr/full_rate``
+   * - R11
+     - At a schedule swap all eight ports re-read entry 0 of the new bank and
+       port 7 starts 27 cycles late.
+     - major
+     - While a swap is pending each port prefetches the other bank's first
+       entry and frame.
+     - ``top/swap_flood``
+   * - R12
+     - Back-to-back 60-byte frames at 27.2 Gb/s are one frame per cycle,
+       more than the RAMs sustain.
+     - major
+     - The MAC contract bounds the rate, the staging FIFO covers the burst,
+       and each per-frame step runs at one per cycle.
+     - ``top/line_rate_min``, ``bufmgr/full_rate``
+   * - R13
+     - One compare-exchange level is about 1.4 ns at the slow corner, so two
+       or three per stage fail timing.
+     - major
+     - One level per stage, 15 stages, and a stated Tco minimum.
+     - ``compress/tco_min``, ``make synth``
+   * - R14
+     - Six cores for 32 cycles of 100 us are too slow for CI in one job.
+     - minor
+     - Experiments run as parallel jobs with the link model in C.
+     - measured speed in the README
+   * - R15
+     - A port's BE flood fills its port quota, so its conforming RC is
+       dropped.
+     - major
+     - Per-port quotas are kept per class.
+     - ``top/quota``, ``top/flood``
+
+Second reading
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - A lying CM sends an IN with membership 0xFFFFFFFF and a wrong cluster
+       time. Every SM ORs it into the asynchronous membership, counts 4
+       against 32 and detects a clique.
+     - critical
+     - A MASTER_MASK register limits the bits a CM-kind PCF may carry, and
+       the best point's bits are removed from the asynchronous membership
+       before counting.
+     - ``protocol/clique``, ``cluster/lying_cm``
+   * - S2
+     - SM1 to SM3 are reset together. SM0 and the CMs keep accepting
+       one-member PCFs and stay in SYNC, while SM1 to SM3 can never
+       integrate and the CMs ignore their CS.
+     - major
+     - A cycle whose best point has fewer than INT_THRESHOLD members counts
+       towards sync loss, at every role.
+     - ``protocol/sync_loss``, ``cluster/remnant``
+   * - S3
+     - Nodes that leave reset at different times send CAs with different
+       cycle numbers and cluster times, so the CAs never compress together.
+     - critical
+     - Every CS and CA carries cycle 0 and cluster time 0, and alignment sets
+       both to 0.
+     - ``cluster/staggered_power_up``
+   * - S4
+     - A CM reset while the cluster runs relays a stray CS, enters
+       COLD_START and has no way back, since synchronized SMs ignore CS.
+     - major
+     - A CM in COLD_START also compresses INs and integrates on its own
+       compressed IN.
+     - ``protocol/cm_coldstart``, ``cluster/cm_rejoin``
+   * - S5
+     - A 48-bit policer TAT wraps after an idle VL has been silent for 3 s,
+       and its next conforming frame is dropped.
+     - major
+     - The TAT is 64-bit whole ns, which does not wrap in service.
+     - ``top/policer``
+   * - S6
+     - A swap requested 50 ns before the boundary lets a BE frame that
+       started under the old bank block the new bank's instant at 200 ns.
+     - major
+     - A request made in the last integration cycle of a cluster cycle
+       waits one more cluster cycle, and a pending swap's first instant
+       joins the guard band.
+     - ``top/swap_late_request``
