@@ -37,12 +37,14 @@ elab:
 	$(PYTHON) syn/check_elab.py $(BUILD)/elab/yosys.log
 
 # UNIT TESTBENCHES
-$(BUILD)/unit/%/Vtb_%: $(RTL_SRC) $$(wildcard dv/unit/$$*/*)
+UNIT_BINS  := $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb_$(u))
+$(UNIT_BINS): $(BUILD)/unit/%: $(RTL_SRC) $$(wildcard dv/unit/$$(*D)/*)
 	mkdir -p $(@D)
-	$(VERILATOR) $(VSIM_FLAGS) --Mdir $(@D) --top-module tb_$* -o Vtb_$* \
-	  -f $(RTL_F) $(wildcard dv/unit/$*/*.sv) $(wildcard dv/unit/$*/*.c dv/unit/$*/*.cpp) -Idv/unit/$*
+	$(VERILATOR) $(VSIM_FLAGS) --Mdir $(@D) --top-module tb_$(*D) -o Vtb_$(*D) \
+	  -f $(RTL_F) $(wildcard dv/unit/$(*D)/*.sv) $(wildcard dv/unit/$(*D)/*.c dv/unit/$(*D)/*.cpp) \
+	  -Idv/unit/$(*D)
 
-unit: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb_$(u))
+unit: $(UNIT_BINS)
 
 # TOP-LEVEL AND CLUSTER TESTBENCHES
 TOP_SV     := $(wildcard dv/tb/*.sv)

@@ -130,8 +130,8 @@ Protocol and compression
 Ingress sends a record for every PCF that passed its checks, whatever the
 role. The protocol engine computes permanence points, releases records in
 order and hands INs and CAs from SM-kind VLs to ``fl_compress`` when the role
-is CM. Compressed PCFs come back as pulses at least ``Tco`` minimum before
-their compression point. All dispatch is done by ``fl_protocol``.
+is CM. Compressed PCFs come back as pulses before their compression point: with
+Tco at its 512 ns minimum, at least 128 ns before it. All dispatch is done by ``fl_protocol``.
 
 Clock commands
 --------------

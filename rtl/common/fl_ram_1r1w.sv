@@ -13,16 +13,71 @@ module fl_ram_1r1w #(
   output logic [WIDTH-1:0] o_rd_data
 );
 
-  // ARRAY
-  // A read of the address being written returns the old contents; callers bypass.
-  logic [WIDTH-1:0] mem_r[DEPTH];
+`ifdef FL_ASAP7_MACROS
+  localparam bit USE_MACRO = (DEPTH * WIDTH) > 4096;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
 
-  always_ff @(posedge i_clk) begin
-    if (i_wr_en) begin
-      mem_r[i_wr_addr] <= i_wr_data;
+  if (USE_MACRO) begin : g_macro
+    // MACRO TILING
+    localparam int MACRO_W = 64;
+    localparam int MACRO_D = 128;
+    localparam int MACRO_AW = 7;
+    localparam int ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
+    localparam int COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
+    localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+    logic [ROWS-1:0][COLS*MACRO_W-1:0] row_rdata;
+    logic [COLS*MACRO_W-1:0]           wdata_wide;
+    logic [ROW_W-1:0]                  wr_row;
+    logic [ROW_W-1:0]                  rd_row;
+    logic [ROW_W-1:0]                  rd_row_r;
+
+    assign wdata_wide = (COLS * MACRO_W)'(i_wr_data);
+    if (ROWS > 1) begin : g_row_sel
+      assign wr_row = i_wr_addr[AW-1:MACRO_AW];
+      assign rd_row = i_rd_addr[AW-1:MACRO_AW];
+    end else begin : g_one_row
+      assign wr_row = '0;
+      assign rd_row = '0;
     end
-    if (i_rd_en) begin
-      o_rd_data <= mem_r[i_rd_addr];
+
+    always_ff @(posedge i_clk) begin
+      if (i_rd_en) begin
+        rd_row_r <= rd_row;
+      end
+    end
+
+    assign o_rd_data = row_rdata[rd_row_r][WIDTH-1:0];
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      for (genvar col = 0; col < COLS; col++) begin : g_col
+        fakeregfile_128x64 u_ram (
+          .rclk     (i_clk),
+          .wclk     (i_clk),
+          .ren_in   (i_rd_en && (rd_row == ROW_W'(row))),
+          .wen_in   (i_wr_en && (wr_row == ROW_W'(row))),
+          .raddr_in (i_rd_addr[MACRO_AW-1:0]),
+          .waddr_in (i_wr_addr[MACRO_AW-1:0]),
+          .wdata_in (wdata_wide[col*MACRO_W+:MACRO_W]),
+          .wmask_in ({MACRO_W{1'b1}}),
+          .rdata_out(row_rdata[row][col*MACRO_W+:MACRO_W])
+        );
+      end
+    end
+  end else begin : g_array
+    // ARRAY
+    // A read of the address being written returns the old contents; callers bypass.
+    logic [WIDTH-1:0] mem_r[DEPTH];
+
+    always_ff @(posedge i_clk) begin
+      if (i_wr_en) begin
+        mem_r[i_wr_addr] <= i_wr_data;
+      end
+      if (i_rd_en) begin
+        o_rd_data <= mem_r[i_rd_addr];
+      end
     end
   end
 

@@ -1,0 +1,124 @@
+// Pipelined odd-even merge sorting network, one compare-exchange level per stage.
+module fl_cmp_sorter #(
+    parameter  int NUM     = 32,
+    parameter  int WIDTH   = 32,
+    parameter  int TAG_W   = 1,
+    localparam int LOG_NUM = $clog2(NUM),
+    localparam int LEVELS  = (LOG_NUM * (LOG_NUM + 1)) >> 1
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_valid,
+    input  logic [  NUM-1:0][WIDTH-1:0] i_data,
+    input  logic [TAG_W-1:0]            i_tag,
+    output logic                        o_valid,
+    output logic [  NUM-1:0][WIDTH-1:0] o_data,
+    output logic [TAG_W-1:0]            o_tag
+);
+
+  // NETWORK SHAPE
+  // Batcher's iteration: merge span p = 1, 2, 4, ..., and within each span
+  // compare distance k = p, p/2, ..., 1. Every (p, k) pair is one level.
+  function automatic int level_span(int level);
+    int index;
+    int result;
+    index  = 0;
+    result = 1;
+    for (int span = 1; span < NUM; span = span << 1) begin
+      for (int gap = span; gap >= 1; gap = gap >> 1) begin
+        if (index == level) begin
+          result = span;
+        end
+        index++;
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic int level_dist(int level);
+    int index;
+    int result;
+    index  = 0;
+    result = 1;
+    for (int span = 1; span < NUM; span = span << 1) begin
+      for (int gap = span; gap >= 1; gap = gap >> 1) begin
+        if (index == level) begin
+          result = gap;
+        end
+        index++;
+      end
+    end
+    return result;
+  endfunction
+
+  // Element is the lower end of a compare-exchange with elem + gap
+  function automatic bit is_low(int span, int gap, int elem);
+    int start;
+    start = gap & (span - 1);
+    if (elem < start || elem + gap >= NUM) begin
+      return 1'b0;
+    end
+    return (((elem - start) & (2 * gap - 1)) < gap) &&
+        ((elem & ~(2 * span - 1)) == ((elem + gap) & ~(2 * span - 1)));
+  endfunction
+
+  logic [ LEVELS:0]            valid_r;
+  logic [  NUM-1:0][WIDTH-1:0] data_r   [LEVELS+1];
+  logic [TAG_W-1:0]            tag_r    [LEVELS+1];
+  logic [  NUM-1:0][WIDTH-1:0] level_out[  LEVELS];
+
+  // VALID PIPELINE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[LEVELS-1:0], i_valid};
+    end
+  end
+
+  // INPUT STAGE
+  always_ff @(posedge i_clk) begin
+    data_r[0] <= i_data;
+    tag_r[0]  <= i_tag;
+  end
+
+  // COMPARE-EXCHANGE LEVELS
+  for (genvar lv = 0; lv < LEVELS; lv++) begin : g_level
+    localparam int SPAN = level_span(lv);
+    localparam int DIST = level_dist(lv);
+
+    logic [NUM-1:0] swap;
+
+    for (genvar e = 0; e < NUM; e++) begin : g_elem
+      if (is_low(SPAN, DIST, e)) begin : g_low
+        assign swap[e] = data_r[lv][e] > data_r[lv][e+DIST];
+        assign level_out[lv][e] = swap[e] ? data_r[lv][e+DIST] : data_r[lv][e];
+      end else if (is_low(SPAN, DIST, e - DIST)) begin : g_high
+        assign swap[e] = 1'b0;
+        assign level_out[lv][e] = swap[e-DIST] ? data_r[lv][e-DIST] : data_r[lv][e];
+      end else begin : g_pass
+        assign swap[e] = 1'b0;
+        assign level_out[lv][e] = data_r[lv][e];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      data_r[lv+1] <= level_out[lv];
+      tag_r[lv+1]  <= tag_r[lv];
+    end
+  end
+
+  assign o_valid = valid_r[LEVELS];
+  assign o_data  = data_r[LEVELS];
+  assign o_tag   = tag_r[LEVELS];
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  for (genvar e = 0; e + 1 < NUM; e++) begin : g_sorted
+    a_sorted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_data[e] <= o_data[e+1])
+    else $error("fl_cmp_sorter: output %0d out of order", e);
+  end
+`endif
+
+endmodule
