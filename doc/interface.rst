@@ -306,7 +306,8 @@ Time
 ----
 
 The free-running timer starts at zero at reset and advances by PERIOD every
-cycle. PERIOD is in units of 2^-28 ns (reset 0x25A5A5A6, the 425 MHz period).
+cycle from the fourth cycle after reset on (both time bases read zero for
+the first four cycles). PERIOD is in units of 2^-28 ns (reset 0x25A5A5A6, the 425 MHz period).
 A testbench emulates a drifting oscillator by programming PERIOD off its
 nominal value. Arrival and departure stamps and permanence points use this
 timer, which is never stepped.
@@ -324,7 +325,8 @@ the role is standalone and ENGINE_EN is set.
 A clock step adds a signed amount to the cycle time and carries across the
 cycle boundary in either direction, so a step of less than one integration
 cycle is always exact. Steps come from the engine's corrections and from the
-SW_STEP register.
+SW_STEP register. A step shows on ``o_sync_time`` four cycles after the
+write of SW_STEP is accepted.
 
 Synchronization engine
 ----------------------
@@ -494,8 +496,9 @@ Registers
 The APB4 port decodes 18 address bits. Registers are 32 bits wide at
 word-aligned addresses. Plain registers answer in the access phase with no
 wait state. A write honours ``i_pstrb`` on read-write registers. An access
-to an address that is not mapped, and a write to a read-only register,
-answer with ``o_pslverr``. ``i_pprot`` is ignored. Fields not listed read
+to an address that is not mapped or not word-aligned, and a write to a
+read-only register, answer with ``o_pslverr``. Writes that clear a counter
+and writes to SW_STEP ignore the strobes. ``i_pprot`` is ignored. Fields not listed read
 as zero.
 
 Control and parameters

@@ -377,6 +377,7 @@ package fl_pkg;
   localparam logic [17:0] REG_SRC_MAC_HI = 18'h00020;
   localparam logic [17:0] REG_MASTER_MASK = 18'h00024;
   localparam logic [17:0] REG_PERIOD = 18'h00028;
+  localparam logic [17:0] REG_PCF_PORTS = 18'h0002C;
 
   localparam logic [17:0] REG_OBS_WINDOW = 18'h00040;
   localparam logic [17:0] REG_DMAX = 18'h00044;

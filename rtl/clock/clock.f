@@ -1,0 +1,1 @@
+rtl/clock/fl_clock.sv
