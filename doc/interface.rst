@@ -318,7 +318,9 @@ within the integration cycle (0 to CYCLE_LEN) and the cluster time at the
 start of the cycle. When the cycle time reaches CYCLE_LEN it wraps by
 CYCLE_LEN, the cycle number advances and the cluster time grows by
 CYCLE_LEN. The wrap of the cycle number to 0 is the cluster-cycle boundary.
-``o_sync_time`` is cluster time plus the whole ns of the cycle time.
+``o_sync_time`` is cluster time plus the whole ns of the cycle time. It is
+registered twice on the way out, so it shows the synchronized time of two
+cycles earlier, and in the first six cycles after reset it reads zero.
 ``o_sync_valid`` is high while the protocol is in SYNC or STABLE, or while
 the role is standalone and ENGINE_EN is set.
 
