@@ -22,7 +22,7 @@ UNITS      := bufmgr compress protocol
 .PHONY: all ci lint elab test unit top cluster model clean
 all: ci
 
-ci: lint elab test
+ci: lint elab test mutants-ci
 
 # LINT
 lint:
@@ -81,6 +81,9 @@ $(BUILD)/model/%.done: dv/model/murphi/%.m
 	  status=$$?; tail -4 $(BUILD)/model/$*.out; \
 	  grep -q "No error found" $(BUILD)/model/$*.out && test $$status -eq 0
 	touch $@
+
+include dv/mutants/mutants.mk
+include syn/synth.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Draw the mutant lines across the unit RTL and write dv/mutants/mutants.tsv."""
 import argparse
 import hashlib
 import os
@@ -16,7 +15,7 @@ UNITS = ["ingress", "forward", "bufmgr", "egress", "clock", "compress", "protoco
 UNIT_BENCHES = ["bufmgr", "compress", "protocol"]
 TABLE = "dv/mutants/mutants.tsv"
 RANDOM_SOURCE = "build/mutants/random_source"
-LIVE_GONE = ("line gone", "build error")
+DROPPED_STATUS = ("line gone", "build error")
 
 HEADER = ("# Deliberate test bugs. Each row is applied to a copy of rtl/ under build/mutants "
           "by dv/mutants/run.py and never to the product.")
@@ -114,6 +113,7 @@ DECL = re.compile(r"^\s*((input|output|inout|logic|wire|reg|bit|byte|int|integer
                   r"initial|final|for|foreach|begin|end|endcase)\b|default\s*:\s*(begin)?\s*$|[`$}])")
 USER_DECL = re.compile(r"^\s*[\w:]+\s+(signed\s+|unsigned\s+)?(\[[^\]]*\]\s*)*\w+(\s*\[[^\]]*\])*"
                        r"\s*(,\s*\w+(\s*\[[^\]]*\])*\s*)*;")
+# Reset conditions, parameter overrides, labels and system tasks
 SKIP = re.compile(r"^\s*(if\s*\(\s*!?\s*i_rst_n\s*\)|\.[A-Z][A-Z0-9_]*\s*\(|[a-z]\w*\s*:\s*$)|"
                   r"begin\s*:\s*g_|\$(error|display|fatal|warning|info)")
 CONDITION = re.compile(r"^\s*(end\s+)?(else\s+)?(if|unique\s+case|priority\s+case|case|casez|while)\b")
@@ -121,7 +121,6 @@ CONTROL_NAME = re.compile(r"(state|valid|ready|_en\b|_en_|enable|grant|req|push|
                           r"full|empty|accept|fire|stall|ack|start|stop|hit|_ok|match|sel|last|"
                           r"first|open|live|pend|arm|load|clear|drop|flush|active|synced|hold|"
                           r"err|\bok\b|\bgo\b|_go\b|kill|stop|idle|wait|\bwe\b|_we\b)", re.I)
-STATE_TYPE = re.compile(r"\w+_e\b")
 
 
 def tokens(text):
@@ -349,8 +348,6 @@ def pick_fault(code, toks, region, text_all, condition):
     for old, new in binary_swaps:
         for i, token in inside:
             if token[1] == old and is_operand(prev(i)):
-                if old == "<=" and not is_operand(prev(i)):
-                    continue
                 return swap(token, new)
 
     # A part-select bound is left alone, since changing it changes the width.
@@ -415,10 +412,9 @@ def test_for(unit, path, text, in_reset):
     return TEST_RULES[unit][-1][1]
 
 
-def test_column(unit, test, root):
-    if unit in UNIT_BENCHES:
-        return unit + "/" + test, "pending"
-    return "top/" + test, "pending"
+def test_column(unit, test):
+    suite = unit if unit in UNIT_BENCHES else "top"
+    return suite + "/" + test
 
 
 # DRAW
@@ -480,10 +476,10 @@ def draw(root, kept):
         owed = sum(max(0, MIN_PER_UNIT - per_unit[u]) for u in UNITS if u != unit)
         if TARGET - after < owed:
             continue
-        test, status = test_column(unit, test_for(unit, path, old, in_reset), root)
+        test = test_column(unit, test_for(unit, path, old, in_reset))
         added.append({"id": "M%02d" % next_id, "unit": unit, "file": path, "line": number,
                       "kind": kind, "old": old.strip(), "new": new.strip(), "test": test,
-                      "status": status})
+                      "status": "pending"})
         next_id += 1
         per_unit[unit] += 1
         taken.add((path, old.strip()))
@@ -508,7 +504,7 @@ def main():
         return 0
 
     # Rows already drawn stay, except those that no longer build or whose line is gone.
-    kept = [r for r in read_table(table) if r["status"] not in LIVE_GONE]
+    kept = [r for r in read_table(table) if r["status"] not in DROPPED_STATUS]
     added, per_unit, control = draw(opts.root, kept)
     rows = kept + added
     write_table(table, rows)

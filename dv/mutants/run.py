@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Apply each mutant of dv/mutants/mutants.tsv to a copy of the tree and run its test."""
 import argparse
 import concurrent.futures
 import glob
@@ -77,7 +76,11 @@ def apply_change(work, row):
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
+        # A line moved by edits elsewhere in the file is still the same line when its text is unique.
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return False
+        index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
