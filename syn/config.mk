@@ -1,0 +1,64 @@
+export PLATFORM = asap7
+
+# DESIGN OR UNIT
+# UNIT=tte is the whole switch. Any other value is one unit on its own (forward, ingress, ...).
+UNIT ?= tte
+export DESIGN_NAME     = fl_$(UNIT)
+export DESIGN_NICKNAME = foula_$(UNIT)
+
+SYN_DIR  := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+REPO_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
+
+# SOURCES
+# Nested .f lists are expanded here because the flow wants every file in VERILOG_FILES.
+file_list = $(if $(1),$(foreach entry,$(shell sed -e 's://.*$$::' -e 's:^[[:space:]]*-f[[:space:]]*:-f=:' \
+  $(REPO_DIR)/$(1)),$(if $(filter -f=%,$(entry)),$(call file_list,$(patsubst -f=%,%,$(entry))),$(REPO_DIR)/$(entry))))
+
+# The whole design keeps its module hierarchy, so abc maps one module at a time. Flat, abc
+# alone needs about half an hour for the egress unit and several times that for the switch.
+ifeq ($(UNIT),tte)
+  export VERILOG_FILES      = $(call file_list,rtl/fl_tte.f)
+  export SYNTH_HIERARCHICAL = 1
+else
+  export VERILOG_FILES = $(REPO_DIR)/rtl/fl_pkg.sv $(sort $(wildcard $(REPO_DIR)/rtl/common/*.sv)) \
+                         $(call file_list,rtl/$(UNIT)/$(UNIT).f)
+endif
+
+ifeq ($(UNIT),ingress)
+  export VERILOG_TOP_PARAMS = PORT_INDEX 0
+endif
+
+export SYNTH_HDL_FRONTEND = slang
+export VERILOG_DEFINES    = -D SYNTHESIS -D FL_ASAP7_MACROS
+export SYNTH_ARGS         = -noabc
+
+# Infer memories only from arrays with a RAM style attribute. Unpacked pipeline registers
+# (the compress sorter stages) otherwise count as memories and trip the 4,096-bit limit.
+# Every larger RAM goes through the wrappers in rtl/common and lands on a macro.
+export SYNTH_SLANG_ARGS   = --no-implicit-memories
+export SDC_FILE           = $(SYN_DIR)/constraint.sdc
+
+# MACROS
+# The set the RAM wrappers in rtl/common can instantiate.
+RAM_MACROS = fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_2048x39 \
+             fakeram7_256x32 fakeregfile_128x64
+
+export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# No full-adder cell map, so adders keep the Kogge-Stone carry mapping and do not
+# turn into ripple chains of ASAP7 full-adder cells.
+export ADDER_MAP_FILE =
+
+# FLOORPLAN
+export CORE_UTILIZATION  ?= 40
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN       ?= 2
+export MACRO_PLACE_HALO   = 2 2
