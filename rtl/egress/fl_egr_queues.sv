@@ -1,0 +1,247 @@
+// RC and BE queues of one egress port, linked through the next-frame RAM, with the BE deficit round robin.
+module fl_egr_queues
+  import fl_pkg::*;
+#(
+    parameter int WT_W  = 24,
+    parameter int NUM_Q = 12,
+    parameter int QID_W = 4
+) (
+    input logic           i_clk,
+    input logic           i_rst_n,
+    input logic [LEN_W:0] i_quantum,
+
+    // ENQUEUE
+    input logic                 i_enq_valid,
+    input logic     [QID_W-1:0] i_enq_queue,
+    input fl_cell_t             i_enq_cell,
+    input logic     [LEN_W-1:0] i_enq_len,
+    input logic                 i_enq_pcf,
+    input logic     [ WT_W-1:0] i_enq_wt16,
+
+    // DEQUEUE
+    input logic             i_deq_valid,
+    input logic [QID_W-1:0] i_deq_queue,
+
+    // HEADS
+    output logic     [NUM_Q-1:0]            o_head_valid,
+    output fl_cell_t [NUM_Q-1:0]            o_head_cell,
+    output logic     [NUM_Q-1:0][LEN_W-1:0] o_head_len,
+    output logic     [NUM_Q-1:0]            o_head_pcf,
+    output logic     [NUM_Q-1:0][ WT_W-1:0] o_head_wt16,
+
+    // BE CANDIDATE
+    output logic              o_be_valid,
+    output logic [PORT_W-1:0] o_be_queue
+);
+
+  localparam int NUM_RC = 4;
+  localparam int BE_BASE = NUM_RC;
+  localparam int NUM_BE = NUM_PORTS;
+  localparam int LINK_W = CELL_W + LEN_W + 1 + WT_W;
+  localparam int DEF_W = LEN_W + 2;
+
+  // QUEUE STATE
+  logic     [ NUM_Q-1:0][CNT_CELLS_W-1:0] count_r;
+  fl_cell_t [ NUM_Q-1:0]                  tail_r;
+  logic     [ NUM_Q-1:0]                  head_valid_r;
+  fl_cell_t [ NUM_Q-1:0]                  head_cell_r;
+  logic     [ NUM_Q-1:0][      LEN_W-1:0] head_len_r;
+  logic     [ NUM_Q-1:0]                  head_pcf_r;
+  logic     [ NUM_Q-1:0][       WT_W-1:0] head_wt_r;
+  logic                                   refill_r;
+  logic     [ QID_W-1:0]                  refill_queue_r;
+
+  logic                                   enq_to_head;
+  logic                                   deq_refill;
+  logic     [LINK_W-1:0]                  link_wdata;
+  logic     [LINK_W-1:0]                  link_rdata;
+  fl_cell_t                               link_cell;
+  logic     [ LEN_W-1:0]                  link_len;
+  logic                                   link_pcf;
+  logic     [  WT_W-1:0]                  link_wt;
+
+  // A frame joining a queue that is empty, or whose only frame leaves in the same cycle,
+  // becomes the head at once. Any other frame is linked behind the tail.
+  assign enq_to_head = i_enq_valid &&
+      ((count_r[i_enq_queue] == '0) ||
+       (i_deq_valid && (i_deq_queue == i_enq_queue) && (count_r[i_enq_queue] == CNT_CELLS_W'(1))));
+  assign deq_refill = i_deq_valid && (count_r[i_deq_queue] > CNT_CELLS_W'(1));
+  assign link_wdata = {i_enq_cell, i_enq_len, i_enq_pcf, i_enq_wt16};
+  assign {link_cell, link_len, link_pcf, link_wt} = link_rdata;
+
+  // NEXT-FRAME RAM
+  // Entry c holds the descriptor of the frame queued behind the frame whose head cell is c.
+  fl_ram_1r1w #(
+      .DEPTH(NUM_CELLS),
+      .WIDTH(LINK_W)
+  ) u_link_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (i_enq_valid && !enq_to_head),
+      .i_wr_addr(tail_r[i_enq_queue]),
+      .i_wr_data(link_wdata),
+      .i_rd_en  (deq_refill),
+      .i_rd_addr(head_cell_r[i_deq_queue]),
+      .o_rd_data(link_rdata)
+  );
+
+  // COUNTS, TAILS AND HEADS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r        <= '0;
+      head_valid_r   <= '0;
+      refill_r       <= 1'b0;
+      refill_queue_r <= '0;
+    end else begin
+      for (int q = 0; q < NUM_Q; q++) begin
+        count_r[q] <= count_r[q]
+                      + CNT_CELLS_W'(i_enq_valid && (i_enq_queue == QID_W'(q)))
+                      - CNT_CELLS_W'(i_deq_valid && (i_deq_queue == QID_W'(q)));
+      end
+      if (i_deq_valid) begin
+        head_valid_r[i_deq_queue] <= 1'b0;
+      end
+      if (refill_r) begin
+        head_valid_r[refill_queue_r] <= 1'b1;
+      end
+      if (enq_to_head) begin
+        head_valid_r[i_enq_queue] <= 1'b1;
+      end
+      refill_r       <= deq_refill;
+      refill_queue_r <= i_deq_queue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_enq_valid) begin
+      tail_r[i_enq_queue] <= i_enq_cell;
+    end
+    if (refill_r) begin
+      head_cell_r[refill_queue_r] <= link_cell;
+      head_len_r[refill_queue_r]  <= link_len;
+      head_pcf_r[refill_queue_r]  <= link_pcf;
+      head_wt_r[refill_queue_r]   <= link_wt;
+    end
+    if (enq_to_head) begin
+      head_cell_r[i_enq_queue] <= i_enq_cell;
+      head_len_r[i_enq_queue]  <= i_enq_len;
+      head_pcf_r[i_enq_queue]  <= i_enq_pcf;
+      head_wt_r[i_enq_queue]   <= i_enq_wt16;
+    end
+  end
+
+  assign o_head_valid = head_valid_r;
+  assign o_head_cell  = head_cell_r;
+  assign o_head_len   = head_len_r;
+  assign o_head_pcf   = head_pcf_r;
+  assign o_head_wt16  = head_wt_r;
+
+  // DEFICIT ROUND ROBIN
+  logic [PORT_W-1:0]            drr_ptr_r;
+  logic [NUM_BE-1:0][DEF_W-1:0] deficit_r;
+  logic                         be_valid_r;
+  logic [PORT_W-1:0]            be_queue_r;
+  logic [PORT_W-1:0]            drr_ptr_nxt;
+  logic [NUM_BE-1:0][DEF_W-1:0] deficit_nxt;
+  logic                         be_valid_nxt;
+  logic [PORT_W-1:0]            be_queue_nxt;
+  logic [NUM_BE-1:0]            be_busy;
+  logic                         be_deq;
+  logic [PORT_W-1:0]            be_deq_index;
+  logic [PORT_W-1:0]            next_busy;
+  logic                         next_found;
+  logic [ QID_W-1:0]            cur_queue;
+
+  always_comb begin
+    for (int j = 0; j < NUM_BE; j++) begin
+      be_busy[j] = (count_r[BE_BASE+j] != '0);
+    end
+  end
+
+  assign be_deq = i_deq_valid && (i_deq_queue >= QID_W'(BE_BASE));
+  assign be_deq_index = PORT_W'(i_deq_queue - QID_W'(BE_BASE));
+  assign cur_queue = QID_W'(BE_BASE) + QID_W'(drr_ptr_r);
+
+  // Next non-empty queue after the pointer, the pointer's own queue last.
+  always_comb begin
+    next_busy  = drr_ptr_r;
+    next_found = 1'b0;
+    for (int k = 1; k <= NUM_BE; k++) begin
+      logic [PORT_W-1:0] index;
+      index = drr_ptr_r + PORT_W'(k);
+      if (!next_found && be_busy[index]) begin
+        next_found = 1'b1;
+        next_busy  = index;
+      end
+    end
+  end
+
+  always_comb begin
+    drr_ptr_nxt  = drr_ptr_r;
+    deficit_nxt  = deficit_r;
+    be_valid_nxt = 1'b0;
+    be_queue_nxt = be_queue_r;
+    if (be_deq) begin
+      deficit_nxt[be_deq_index] = deficit_r[be_deq_index] - DEF_W'(head_len_r[i_deq_queue]);
+    end else if (!be_busy[drr_ptr_r]) begin
+      deficit_nxt[drr_ptr_r] = '0;
+      if (next_found) begin
+        drr_ptr_nxt            = next_busy;
+        deficit_nxt[next_busy] = deficit_r[next_busy] + DEF_W'(i_quantum);
+      end
+    end else if (head_valid_r[cur_queue]) begin
+      if (DEF_W'(head_len_r[cur_queue]) <= deficit_r[drr_ptr_r]) begin
+        be_valid_nxt = 1'b1;
+        be_queue_nxt = drr_ptr_r;
+      end else begin
+        drr_ptr_nxt            = next_busy;
+        deficit_nxt[next_busy] = deficit_r[next_busy] + DEF_W'(i_quantum);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drr_ptr_r  <= '0;
+      deficit_r  <= '0;
+      be_valid_r <= 1'b0;
+      be_queue_r <= '0;
+    end else begin
+      drr_ptr_r  <= drr_ptr_nxt;
+      deficit_r  <= deficit_nxt;
+      be_valid_r <= be_valid_nxt;
+      be_queue_r <= be_queue_nxt;
+    end
+  end
+
+  assign o_be_valid = be_valid_r;
+  assign o_be_queue = be_queue_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_deq_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_deq_valid |-> head_valid_r[i_deq_queue] && (count_r[i_deq_queue] != '0))
+  else $error("fl_egr_queues: dequeue of an empty queue or a head not yet loaded");
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_enq_valid |-> count_r[i_enq_queue] < CNT_CELLS_W'(NUM_CELLS))
+  else $error("fl_egr_queues: queue count beyond the cell count");
+  a_queue_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!i_enq_valid || (i_enq_queue < QID_W'(NUM_Q))) && (!i_deq_valid || (i_deq_queue < QID_W'(NUM_Q))))
+  else $error("fl_egr_queues: queue index out of range");
+  a_be_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    be_deq |-> (be_valid_r && (be_queue_r == be_deq_index)
+                && (DEF_W'(head_len_r[i_deq_queue]) <= deficit_r[be_deq_index])))
+  else $error("fl_egr_queues: BE frame sent beyond its deficit");
+  for (genvar q = 0; q < NUM_Q; q++) begin : g_check
+    a_head_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!head_valid_r[q] || (count_r[q] != '0))
+      && ((count_r[q] == '0) || head_valid_r[q] || (refill_r && (refill_queue_r == QID_W'(q)))))
+    else $error("fl_egr_queues: head flag and count disagree");
+  end
+`endif
+
+endmodule

@@ -1,0 +1,622 @@
+// TT side of one egress port: slots, aging sweep, schedule walk and the service of each instant.
+module fl_egr_tt
+  import fl_pkg::*;
+#(
+    parameter int WT_W    = 24,
+    parameter int ENTRY_W = 48
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_init_done,
+
+    // CONFIGURATION
+    input logic [1:0][SCHED_CNT_W-1:0] i_sched_count,
+    input logic [7:0]                  i_tt_start_win,
+
+    // TIME AND BANKS
+    input logic [CYCLE_W-1:0] i_cycle,
+    input logic [       31:0] i_ctime_ns,
+    input logic               i_cluster_start,
+    input logic               i_synced,
+    input logic               i_bank,
+    input logic               i_wrap_bank,
+    input logic               i_bank_settled,
+    input logic [        1:0] i_epoch,
+
+    // ENQUEUE
+    input  logic                    i_enq_valid,
+    input  logic     [  SLOT_W-1:0] i_enq_slot,
+    input  fl_cell_t                i_enq_cell,
+    input  logic     [   LEN_W-1:0] i_enq_len,
+    input  logic                    i_enq_pcf,
+    input  logic     [  PORT_W-1:0] i_enq_in_port,
+    input  logic     [VL_IDX_W-1:0] i_enq_vl_idx,
+    input  logic     [    WT_W-1:0] i_enq_wt16,
+    input  logic     [         1:0] i_enq_epoch,
+    output logic                    o_overrun,
+
+    // SCHEDULE RAM
+    output logic                o_sched_req,
+    output logic                o_sched_bank,
+    output logic [SCHED_AW-1:0] o_sched_addr,
+    input  logic                i_sched_gnt,
+    input  logic                i_sched_rsp_valid,
+    input  logic [ ENTRY_W-1:0] i_sched_rsp,
+
+    // PREFETCH STAGE
+    output logic                 o_stage_load,
+    output logic                 o_stage_clear,
+    output fl_cell_t             o_stage_cell,
+    input  logic                 i_stage_ready,
+    output logic     [LEN_W-1:0] o_frame_len,
+    output logic                 o_frame_pcf,
+    output logic     [ WT_W-1:0] o_frame_wt16,
+
+    // START
+    output logic o_start_req,
+    input  logic i_start,
+
+    // DROPS
+    output logic                    o_drop_valid,
+    output logic     [  DROP_W-1:0] o_drop_reason,
+    output fl_cell_t                o_drop_cell,
+    output logic     [  PORT_W-1:0] o_drop_in_port,
+    output logic     [VL_IDX_W-1:0] o_drop_vl_idx,
+    input  logic                    i_drop_ack,
+
+    // NEXT INSTANT
+    output logic               o_next_known,
+    output logic               o_next_none,
+    output logic               o_next_wrap,
+    output logic [CYCLE_W-1:0] o_next_cycle,
+    output logic [       31:0] o_next_offset,
+    output logic               o_inst_pend
+);
+
+  localparam int EPOCH_W = 2;
+  localparam int SLOT_ENTRY_W = EPOCH_W + CELL_W + LEN_W + 1 + PORT_W + VL_IDX_W + WT_W;
+  localparam int DETECT_LAT = 2;  // instant to first service cycle, plus one for the beat register
+  localparam int WINDOW_W = 10;
+  localparam logic signed [WINDOW_W-1:0] WINDOW_ONE = 1;
+  localparam int LATE_W = 8;
+  localparam int OFFSET_LSB = 0;
+  localparam int CYCLE_LSB = 32;
+  localparam int SLOT_LSB = 40;
+
+  typedef enum logic [1:0] {
+    W_IDLE,
+    W_FETCH,
+    W_WAIT,
+    W_HOLD
+  } walk_e;
+
+  typedef enum logic [2:0] {
+    ST_EMPTY,
+    ST_LOOKUP,
+    ST_DESC,
+    ST_FETCH,
+    ST_READY
+  } stage_e;
+
+  typedef enum logic [1:0] {
+    SW_IDLE,
+    SW_CHECK,
+    SW_READ,
+    SW_DECIDE
+  } sweep_e;
+
+  function automatic logic is_aged(input logic [EPOCH_W-1:0] now,
+                                   input logic [EPOCH_W-1:0] entered);
+    logic [EPOCH_W-1:0] age;
+    age = now - entered;
+    return age[EPOCH_W-1];
+  endfunction
+
+  // SLOT TABLE
+  logic     [   NUM_SLOTS-1:0] slot_valid_r;
+  logic                        enq_take;
+  logic                        slot_lookup;
+  logic                        sweep_read;
+  logic     [SLOT_ENTRY_W-1:0] slot_wdata;
+  logic     [SLOT_ENTRY_W-1:0] slot_rdata;
+  logic     [     EPOCH_W-1:0] rd_epoch;
+  fl_cell_t                    rd_cell;
+  logic     [       LEN_W-1:0] rd_len;
+  logic                        rd_pcf;
+  logic     [      PORT_W-1:0] rd_in_port;
+  logic     [    VL_IDX_W-1:0] rd_vl_idx;
+  logic     [        WT_W-1:0] rd_wt;
+  logic     [      SLOT_W-1:0] sweep_slot_r;
+  logic     [      SLOT_W-1:0] held_slot_r;
+
+  assign o_overrun = i_enq_valid && slot_valid_r[i_enq_slot];
+  assign enq_take = i_enq_valid && !slot_valid_r[i_enq_slot];
+  assign slot_wdata = {
+    i_enq_epoch, i_enq_cell, i_enq_len, i_enq_pcf, i_enq_in_port, i_enq_vl_idx, i_enq_wt16
+  };
+  assign {rd_epoch, rd_cell, rd_len, rd_pcf, rd_in_port, rd_vl_idx, rd_wt} = slot_rdata;
+
+  fl_ram_1r1w #(
+      .DEPTH(NUM_SLOTS),
+      .WIDTH(SLOT_ENTRY_W)
+  ) u_slot_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (enq_take),
+      .i_wr_addr(i_enq_slot),
+      .i_wr_data(slot_wdata),
+      .i_rd_en  (slot_lookup || sweep_read),
+      .i_rd_addr(slot_lookup ? held_slot_r : sweep_slot_r),
+      .o_rd_data(slot_rdata)
+  );
+
+  // SCHEDULE WALK
+  walk_e                   walk_state_r;
+  walk_e                   walk_state_nxt;
+  logic  [SCHED_CNT_W-1:0] ptr_r;
+  logic  [SCHED_CNT_W-1:0] ptr_nxt;
+  logic                    walk_bank_r;
+  logic                    walk_bank_nxt;
+  logic                    catchup_r;
+  logic                    catchup_nxt;
+  logic                    fetch_wrap_r;
+  logic                    fetch_wrap_nxt;
+  logic                    fetch_bank_r;
+  logic                    fetch_bank_nxt;
+  logic  [   SCHED_AW-1:0] fetch_addr_r;
+  logic  [   SCHED_AW-1:0] fetch_addr_nxt;
+  logic  [    CYCLE_W-1:0] held_cycle_r;
+  logic  [           31:0] held_offset_r;
+  logic                    held_wrap_r;
+  logic                    held_wrap_nxt;
+  logic                    held_bank_r;
+  logic                    held_load_r;
+  logic                    held_load_nxt;
+  logic                    held_new_r;
+  logic                    held_new_nxt;
+  logic                    init_r;
+  logic                    synced_r;
+  logic                    restart;
+  logic                    restart_bank;
+  logic                    reached_r;
+  logic  [     LATE_W-1:0] late_r;
+  logic                    inst_pend;
+  logic                    resolve;
+  logic                    issue_en;
+  logic  [SCHED_CNT_W-1:0] issue_n;
+  logic                    issue_bank;
+  logic                    serving_r;
+
+  always_comb begin
+    walk_state_nxt = walk_state_r;
+    ptr_nxt        = ptr_r;
+    walk_bank_nxt  = walk_bank_r;
+    catchup_nxt    = catchup_r;
+    fetch_wrap_nxt = fetch_wrap_r;
+    fetch_bank_nxt = fetch_bank_r;
+    fetch_addr_nxt = fetch_addr_r;
+    held_wrap_nxt  = held_wrap_r;
+    held_load_nxt  = 1'b0;
+    held_new_nxt   = 1'b0;
+    restart        = 1'b0;
+    restart_bank   = i_bank;
+    issue_en       = 1'b0;
+    issue_n        = '0;
+    issue_bank     = walk_bank_r;
+
+    if (!i_init_done) begin
+      walk_state_nxt = W_IDLE;
+      ptr_nxt        = '0;
+      walk_bank_nxt  = i_bank;
+      catchup_nxt    = 1'b1;
+    end else begin
+      // A held first entry of the next cluster cycle becomes entry 0 at the boundary, so the swap
+      // only selects. Any other walk state is restarted from entry 0.
+      if (i_cluster_start) begin
+        if ((walk_state_r == W_HOLD) && held_wrap_r) begin
+          held_wrap_nxt = 1'b0;
+          held_new_nxt  = 1'b1;
+          ptr_nxt       = '0;
+          walk_bank_nxt = held_bank_r;
+          catchup_nxt   = 1'b0;
+        end else begin
+          restart      = 1'b1;
+          restart_bank = i_wrap_bank;
+        end
+      end else if (!init_r || (i_synced && !synced_r) || (i_bank_settled && (walk_bank_r != i_bank))) begin
+        restart = 1'b1;
+      end
+
+      if (restart) begin
+        ptr_nxt       = '0;
+        walk_bank_nxt = restart_bank;
+        catchup_nxt   = 1'b1;
+        issue_en      = 1'b1;
+        issue_bank    = restart_bank;
+      end else if (!(i_cluster_start && (walk_state_r == W_HOLD))) begin
+        unique case (walk_state_r)
+          W_IDLE: begin
+            issue_en = 1'b1;
+            issue_n  = ptr_r;
+          end
+          W_FETCH: begin
+            if (i_sched_gnt) begin
+              walk_state_nxt = W_WAIT;
+            end
+          end
+          W_WAIT: begin
+            walk_state_nxt = W_HOLD;
+            held_wrap_nxt  = fetch_wrap_r;
+            held_load_nxt  = 1'b1;
+            held_new_nxt   = 1'b1;
+          end
+          default: begin
+            if (held_wrap_r) begin
+              if (held_bank_r != i_wrap_bank) begin
+                issue_en = 1'b1;
+                issue_n  = ptr_r;
+              end
+            end else if (!held_new_r) begin
+              if ((reached_r && catchup_r) || resolve) begin
+                ptr_nxt  = ptr_r + 1'b1;
+                issue_en = 1'b1;
+                issue_n  = ptr_r + 1'b1;
+              end else if (!reached_r) begin
+                catchup_nxt = 1'b0;
+              end
+            end
+          end
+        endcase
+      end
+    end
+
+    // Entry n of the walk bank, else the first entry of the bank that follows the boundary
+    if (issue_en) begin
+      if (issue_n < i_sched_count[issue_bank]) begin
+        walk_state_nxt = W_FETCH;
+        fetch_addr_nxt = SCHED_AW'(issue_n);
+        fetch_bank_nxt = issue_bank;
+        fetch_wrap_nxt = 1'b0;
+      end else if (i_sched_count[i_wrap_bank] != '0) begin
+        walk_state_nxt = W_FETCH;
+        fetch_addr_nxt = '0;
+        fetch_bank_nxt = i_wrap_bank;
+        fetch_wrap_nxt = 1'b1;
+      end else begin
+        walk_state_nxt = W_IDLE;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_state_r <= W_IDLE;
+      ptr_r        <= '0;
+      walk_bank_r  <= 1'b0;
+      catchup_r    <= 1'b1;
+      fetch_wrap_r <= 1'b0;
+      fetch_bank_r <= 1'b0;
+      fetch_addr_r <= '0;
+      held_wrap_r  <= 1'b0;
+      held_load_r  <= 1'b0;
+      held_new_r   <= 1'b0;
+      init_r       <= 1'b0;
+      synced_r     <= 1'b0;
+    end else begin
+      walk_state_r <= walk_state_nxt;
+      ptr_r        <= ptr_nxt;
+      walk_bank_r  <= walk_bank_nxt;
+      catchup_r    <= catchup_nxt;
+      fetch_wrap_r <= fetch_wrap_nxt;
+      fetch_bank_r <= fetch_bank_nxt;
+      fetch_addr_r <= fetch_addr_nxt;
+      held_wrap_r  <= held_wrap_nxt;
+      held_load_r  <= held_load_nxt;
+      held_new_r   <= held_new_nxt;
+      init_r       <= i_init_done;
+      synced_r     <= i_synced;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((walk_state_r == W_WAIT) && (walk_state_nxt == W_HOLD)) begin
+      held_cycle_r  <= i_sched_rsp[CYCLE_LSB+:CYCLE_W];
+      held_offset_r <= i_sched_rsp[OFFSET_LSB+:32];
+      held_slot_r   <= i_sched_rsp[SLOT_LSB+:SLOT_W];
+      held_bank_r   <= fetch_bank_r;
+    end
+  end
+
+  assign o_sched_req  = (walk_state_r == W_FETCH);
+  assign o_sched_bank = fetch_bank_r;
+  assign o_sched_addr = fetch_addr_r;
+
+  // INSTANT REACHED
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [32:0] late_ns;  // bit 0 falls away in the halving
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        cycle_equal;
+  logic        cycle_behind;
+
+  assign cycle_equal = (held_cycle_r == i_cycle);
+  assign cycle_behind = (held_cycle_r < i_cycle);
+  assign late_ns = {1'b0, i_ctime_ns} - {1'b0, held_offset_r};
+
+  // Lateness in cycles is estimated as half the lateness in ns, which overstates it at 425 MHz.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reached_r <= 1'b0;
+      late_r    <= '0;
+    end else begin
+      reached_r <= cycle_behind || (cycle_equal && !late_ns[32]);
+      if (cycle_behind || (late_ns[31:LATE_W+1] != '0)) begin
+        late_r <= '1;
+      end else if (late_ns[32]) begin
+        late_r <= '0;
+      end else begin
+        late_r <= late_ns[LATE_W:1];
+      end
+    end
+  end
+
+  // Once pending, an instant stays pending until served, so a step back in time cannot reopen its window.
+  assign inst_pend = (walk_state_r == W_HOLD) && !held_wrap_r && !held_new_r && !catchup_r
+                     && (reached_r || serving_r);
+  assign o_inst_pend = inst_pend;
+
+  // PREFETCH STAGE
+  stage_e                  stage_r;
+  stage_e                  stage_nxt;
+  logic     [ EPOCH_W-1:0] stage_epoch_r;
+  fl_cell_t                stage_cell_r;
+  logic     [   LEN_W-1:0] stage_len_r;
+  logic                    stage_pcf_r;
+  logic     [  PORT_W-1:0] stage_in_port_r;
+  logic     [VL_IDX_W-1:0] stage_vl_idx_r;
+  logic     [    WT_W-1:0] stage_wt_r;
+  logic                    held_occupied;
+  logic                    stage_has_desc;
+
+  assign held_occupied  = slot_valid_r[held_slot_r];
+  assign stage_has_desc = (stage_r == ST_FETCH) || (stage_r == ST_READY);
+
+  always_comb begin
+    stage_nxt     = stage_r;
+    slot_lookup   = 1'b0;
+    o_stage_load  = 1'b0;
+    o_stage_clear = 1'b0;
+    if ((walk_state_r != W_HOLD) || held_load_r) begin
+      stage_nxt     = (walk_state_r == W_HOLD) ? ST_LOOKUP : ST_EMPTY;
+      o_stage_clear = (stage_r != ST_EMPTY);
+    end else if (i_start) begin
+      stage_nxt = ST_EMPTY;
+    end else begin
+      unique case (stage_r)
+        ST_EMPTY: begin
+          if (held_occupied) begin
+            stage_nxt = ST_LOOKUP;
+          end
+        end
+        ST_LOOKUP: begin
+          if (!held_occupied) begin
+            stage_nxt = ST_EMPTY;
+          end else begin
+            slot_lookup = 1'b1;
+            stage_nxt   = ST_DESC;
+          end
+        end
+        ST_DESC: begin
+          if (!held_occupied) begin
+            stage_nxt = ST_EMPTY;
+          end else begin
+            o_stage_load = 1'b1;
+            stage_nxt    = ST_FETCH;
+          end
+        end
+        default: begin
+          if (!held_occupied) begin
+            stage_nxt     = ST_EMPTY;
+            o_stage_clear = 1'b1;
+          end else if ((stage_r == ST_FETCH) && i_stage_ready) begin
+            stage_nxt = ST_READY;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_r <= ST_EMPTY;
+    end else begin
+      stage_r <= stage_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_stage_load) begin
+      stage_epoch_r   <= rd_epoch;
+      stage_cell_r    <= rd_cell;
+      stage_len_r     <= rd_len;
+      stage_pcf_r     <= rd_pcf;
+      stage_in_port_r <= rd_in_port;
+      stage_vl_idx_r  <= rd_vl_idx;
+      stage_wt_r      <= rd_wt;
+    end
+  end
+
+  assign o_stage_cell = rd_cell;
+  assign o_frame_len  = stage_len_r;
+  assign o_frame_pcf  = stage_pcf_r;
+  assign o_frame_wt16 = stage_wt_r;
+
+  // INSTANT SERVICE
+  logic signed [WINDOW_W-1:0] window_count_r;
+  logic signed [WINDOW_W-1:0] window_first;
+  logic                       first;
+  logic                       expired;
+  logic                       stage_aged;
+  logic                       serve_idle;
+  logic                       serve_drop;
+  logic                       inst_drop_ack;
+
+  assign first = inst_pend && !serving_r;
+  assign window_first = WINDOW_W'(i_tt_start_win) - WINDOW_W'(DETECT_LAT) - WINDOW_W'(late_r);
+  assign expired = first ? (window_first <= 0) : (window_count_r <= 0);
+  assign stage_aged = is_aged(i_epoch, stage_epoch_r);
+  assign serve_idle = inst_pend && (!i_synced || !held_occupied);
+  assign serve_drop = inst_pend && i_synced && held_occupied && stage_has_desc && (stage_aged || expired);
+  assign o_start_req = inst_pend && i_synced && held_occupied && (stage_r == ST_READY) && !stage_aged && !expired;
+  assign resolve = serve_idle || i_start || inst_drop_ack;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      serving_r <= 1'b0;
+      window_count_r <= '0;
+    end else begin
+      serving_r <= inst_pend && !resolve;
+      if (first) begin
+        window_count_r <= window_first - WINDOW_ONE;
+      end else if (window_count_r > 0) begin
+        window_count_r <= window_count_r - WINDOW_ONE;
+      end
+    end
+  end
+
+  // AGING SWEEP
+  // After every cluster-cycle boundary each occupied slot is read once, and a frame that entered
+  // two boundaries ago is dropped. A pending instant checks its own frame, so the sweep leaves it.
+  sweep_e                  sweep_r;
+  logic                    sweep_touched_r;
+  logic     [ EPOCH_W-1:0] sweep_epoch_r;
+  fl_cell_t                sweep_cell_r;
+  logic     [  PORT_W-1:0] sweep_in_port_r;
+  logic     [VL_IDX_W-1:0] sweep_vl_idx_r;
+  logic                    sweep_drop;
+  logic                    sweep_drop_ack;
+  logic                    sweep_touch;
+  logic                    sweep_next;
+  logic                    sweep_aged;
+  logic                    sweep_live;
+
+  assign sweep_aged = is_aged(i_epoch, sweep_epoch_r);
+  assign sweep_live = (sweep_r == SW_DECIDE) && slot_valid_r[sweep_slot_r] && !sweep_touched_r;
+  assign sweep_read = (sweep_r == SW_CHECK) && slot_valid_r[sweep_slot_r] && !slot_lookup;
+  assign sweep_drop = sweep_live && sweep_aged && !(inst_pend && (held_slot_r == sweep_slot_r));
+  assign sweep_touch = (enq_take && (i_enq_slot == sweep_slot_r))
+                       || ((i_start || inst_drop_ack) && (held_slot_r == sweep_slot_r));
+  assign sweep_next = ((sweep_r == SW_CHECK) && !slot_valid_r[sweep_slot_r])
+                      || (sweep_live && !sweep_aged) || sweep_drop_ack;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_r         <= SW_IDLE;
+      sweep_slot_r    <= '0;
+      sweep_touched_r <= 1'b0;
+    end else if (i_cluster_start) begin
+      sweep_r         <= SW_CHECK;
+      sweep_slot_r    <= '0;
+      sweep_touched_r <= 1'b0;
+    end else begin
+      if (sweep_next) begin
+        sweep_slot_r <= sweep_slot_r + 1'b1;
+        sweep_r      <= (sweep_slot_r == SLOT_W'(NUM_SLOTS - 1)) ? SW_IDLE : SW_CHECK;
+      end else if (sweep_read) begin
+        sweep_r <= SW_READ;
+      end else if (sweep_r == SW_READ) begin
+        sweep_r <= SW_DECIDE;
+      end else if ((sweep_r == SW_DECIDE) && (!slot_valid_r[sweep_slot_r] || sweep_touched_r)) begin
+        sweep_r <= SW_CHECK;
+      end
+      if (sweep_read) begin
+        sweep_touched_r <= 1'b0;
+      end else if (sweep_touch) begin
+        sweep_touched_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sweep_r == SW_READ) begin
+      sweep_epoch_r   <= rd_epoch;
+      sweep_cell_r    <= rd_cell;
+      sweep_in_port_r <= rd_in_port;
+      sweep_vl_idx_r  <= rd_vl_idx;
+    end
+  end
+
+  // DROPS
+  assign o_drop_valid   = serve_drop || sweep_drop;
+  assign inst_drop_ack  = i_drop_ack && serve_drop;
+  assign sweep_drop_ack = i_drop_ack && !serve_drop;
+
+  always_comb begin
+    if (serve_drop) begin
+      o_drop_reason  = stage_aged ? DROP_TT_AGED : DROP_TT_LATE;
+      o_drop_cell    = stage_cell_r;
+      o_drop_in_port = stage_in_port_r;
+      o_drop_vl_idx  = stage_vl_idx_r;
+    end else begin
+      o_drop_reason  = DROP_TT_AGED;
+      o_drop_cell    = sweep_cell_r;
+      o_drop_in_port = sweep_in_port_r;
+      o_drop_vl_idx  = sweep_vl_idx_r;
+    end
+  end
+
+  // SLOT FLAGS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_valid_r <= '0;
+    end else begin
+      if (enq_take) begin
+        slot_valid_r[i_enq_slot] <= 1'b1;
+      end
+      if (i_start || inst_drop_ack) begin
+        slot_valid_r[held_slot_r] <= 1'b0;
+      end
+      if (sweep_drop_ack) begin
+        slot_valid_r[sweep_slot_r] <= 1'b0;
+      end
+    end
+  end
+
+  // NEXT INSTANT
+  assign o_next_known  = (walk_state_r == W_HOLD) || ((walk_state_r == W_IDLE) && init_r);
+  assign o_next_none   = (walk_state_r == W_IDLE);
+  assign o_next_wrap   = held_wrap_r;
+  assign o_next_cycle  = held_cycle_r;
+  assign o_next_offset = held_offset_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [WINDOW_W-1:0] since_instant_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !inst_pend) begin
+      since_instant_r <= '0;
+    end else begin
+      since_instant_r <= since_instant_r + 1'b1;
+    end
+  end
+
+  a_start_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start |-> o_start_req && (since_instant_r + WINDOW_W'(DETECT_LAT) <= WINDOW_W'(i_tt_start_win)))
+  else $error("fl_egr_tt: TT frame started outside its start window");
+  a_ack_only_on_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drop_ack |-> o_drop_valid)
+  else $error("fl_egr_tt: drop acknowledged without a request");
+  a_rsp_when_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (walk_state_r == W_WAIT) && !restart |-> i_sched_rsp_valid)
+  else $error("fl_egr_tt: schedule response missing");
+  a_no_double_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !((i_start || inst_drop_ack) && sweep_drop_ack && (held_slot_r == sweep_slot_r)))
+  else $error("fl_egr_tt: slot released twice");
+  a_start_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_start && o_drop_valid && serve_drop))
+  else $error("fl_egr_tt: frame started and dropped together");
+`endif
+
+endmodule

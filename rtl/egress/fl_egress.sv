@@ -1,0 +1,313 @@
+// Egress scheduler: shared schedule RAM and eight port blocks.
+module fl_egress
+  import fl_pkg::*;
+(
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    // Every unit gets the whole configuration, and egress reads only some fields.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input fl_cfg_t                 i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                    i_bank,
+    input logic                    i_swap_pending,
+    input logic                    i_synced,
+    input fl_time_t                i_free_time,
+    input logic      [CYCLE_W-1:0] i_cycle,
+    // Instants are compared in whole ns.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input fl_ctime_t               i_ctime,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                    i_cycle_start,
+    input logic                    i_cluster_start,
+
+    // ENQUEUE
+    input logic      i_enq_valid,
+    input fl_pmask_t i_enq_mask,
+    input fl_desc_t  i_enq_desc,
+
+    // BUFFER READS AND RELEASES
+    output logic       [NUM_PORTS-1:0] o_rd_valid,
+    input  logic       [NUM_PORTS-1:0] i_rd_ready,
+    output fl_rd_req_t [NUM_PORTS-1:0] o_rd,
+    input  logic       [NUM_PORTS-1:0] i_rd_rsp_valid,
+    input  fl_rd_rsp_t [NUM_PORTS-1:0] i_rd_rsp,
+    output logic       [NUM_PORTS-1:0] o_rel_valid,
+    input  logic       [NUM_PORTS-1:0] i_rel_ready,
+    output fl_cell_t   [NUM_PORTS-1:0] o_rel_head,
+
+    // ENGINE PCF
+    input logic         i_pcf_desc_valid,
+    input fl_pcf_desc_t i_pcf_desc,
+
+    // TABLE WINDOW
+    input  logic               i_tbl_valid,
+    input  fl_tbl_req_t        i_tbl,
+    output logic               o_tbl_done,
+    output logic        [63:0] o_tbl_rdata,
+
+    // EGRESS STREAMS
+    output logic [NUM_PORTS-1:0]             o_tx_tvalid,
+    input  logic [NUM_PORTS-1:0]             i_tx_tready,
+    output logic [NUM_PORTS-1:0][DATA_W-1:0] o_tx_tdata,
+    output logic [NUM_PORTS-1:0][KEEP_W-1:0] o_tx_tkeep,
+    output logic [NUM_PORTS-1:0]             o_tx_tlast,
+
+    output fl_drop_ev_t [NUM_PORTS-1:0] o_drop,
+    output logic                        o_init_done
+);
+
+  localparam int WT_W = 24;  // wire time in 1/16 ns
+  localparam int ENTRY_W = 48;
+  localparam int CT_W = 34;  // cycle-time arithmetic in ns
+  localparam int MARGIN_CYCLES = 7;  // guard pipeline age plus the two cycles to the first beat
+  localparam int CORR_MARGIN_NS = 64;  // a step lands within a few cycles of the correction point
+  localparam int PCF_LEN = 60;
+  localparam int ENQ_TAG_W = NUM_PORTS + $bits(fl_desc_t) + 2;
+
+  // TIME
+  logic [31:0] ctime_ns;
+
+  assign ctime_ns = i_ctime[CTIME_W-1:FRAC_W];
+
+  // CLUSTER-CYCLE EPOCH
+  // Two bits are enough for aging, since every slot is swept within a cluster cycle.
+  logic [1:0] epoch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_r <= '0;
+    end else if (i_cluster_start) begin
+      epoch_r <= epoch_r + 1'b1;
+    end
+  end
+
+  // BANK SWAP
+  // A swap pending at the start of the last integration cycle takes effect at the next boundary,
+  // and until then the ports prefetch the first entry of the other bank.
+  logic       armed_r;
+  logic [1:0] settle_r;
+  logic       wrap_bank;
+  logic       bank_settled;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      armed_r  <= 1'b0;
+      settle_r <= '0;
+    end else begin
+      if (i_cycle_start && ({1'b0, i_cycle} == (i_cfg.cluster_len - 1'b1))) begin
+        armed_r <= i_swap_pending;
+      end else if (i_cluster_start) begin
+        armed_r <= 1'b0;
+      end
+      if (i_cluster_start) begin
+        settle_r <= '1;
+      end else if (settle_r != '0) begin
+        settle_r <= settle_r - 1'b1;
+      end
+    end
+  end
+
+  assign wrap_bank = (armed_r && i_swap_pending) ? !i_bank : i_bank;
+  assign bank_settled = (settle_r == '0) && !i_cluster_start;
+
+  // DERIVED CONFIGURATION
+  // These follow quasi-static registers, so each sum gets a stage of its own.
+  logic [     7:0] margin_ns_r;
+  logic [     7:0] period16_r;
+  logic            corr_en_r;
+  logic [CT_W-1:0] corr_a_r;
+  logic [CT_W-1:0] corr_b_r;
+  logic [CT_W-1:0] corr_c_r;
+  logic [CT_W-1:0] corr_ab_r;
+  logic [CT_W-1:0] corr_c2_r;
+  logic [  CT_W:0] corr_sum;
+  logic [CT_W-1:0] corr_r;
+  logic [CT_W-1:0] corr_lo_r;
+  logic [CT_W-1:0] corr_hi_r;
+  logic [CT_W-1:0] corr_next_r;
+  logic [CT_W-1:0] corr_next_lo_r;
+  logic [CT_W-1:0] obs;
+  logic [CT_W-1:0] dmax_term;
+
+  assign obs = CT_W'(i_cfg.obs_window);
+  assign dmax_term = (i_cfg.role == ROLE_CM) ? CT_W'(i_cfg.dmax) : (CT_W'(i_cfg.dmax) << 1);
+  assign corr_sum = {1'b0, corr_ab_r} + {1'b0, corr_c2_r};
+
+  always_ff @(posedge i_clk) begin
+    margin_ns_r <= (8'(i_cfg.period[31:28]) + 8'd1) * 8'(MARGIN_CYCLES) + 8'd1;
+    period16_r <= i_cfg.period[31:24];
+    corr_en_r <= (i_cfg.role != ROLE_STANDALONE);
+
+    // Correction point = dispatch + (1 or 2) Dmax + (f+1) P + Tco + Pi
+    corr_a_r <= CT_W'(i_cfg.dispatch) + dmax_term;
+    if (i_cfg.f == 2'd0) begin
+      corr_b_r <= obs;
+    end else if (i_cfg.f == 2'd1) begin
+      corr_b_r <= obs << 1;
+    end else begin
+      corr_b_r <= obs + (obs << 1);
+    end
+    corr_c_r       <= CT_W'(i_cfg.tco) + CT_W'(i_cfg.pi);
+    corr_ab_r      <= corr_a_r + corr_b_r;
+    corr_c2_r      <= corr_c_r;
+    corr_r         <= corr_sum[CT_W] ? '1 : corr_sum[CT_W-1:0];
+    corr_lo_r      <= (corr_r > CT_W'(CORR_MARGIN_NS)) ? corr_r - CT_W'(CORR_MARGIN_NS) : '0;
+    corr_hi_r      <= corr_r + CT_W'(CORR_MARGIN_NS);
+    corr_next_r    <= corr_r + CT_W'(i_cfg.cycle_len);
+    corr_next_lo_r <= corr_next_r - CT_W'(CORR_MARGIN_NS);
+  end
+
+  // ENGINE PCF WIRE TIME
+  logic [WT_W-1:0] pcf_wt16;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            pcf_wt_valid;  // always valid after the first cycles
+  logic            pcf_wt_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  fl_egr_wire #(
+      .WT_W (WT_W),
+      .TAG_W(1)
+  ) u_pcf_wire (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (1'b1),
+      .i_len      (LEN_W'(PCF_LEN)),
+      .i_tag      (1'b0),
+      .i_byte_time(i_cfg.byte_time),
+      .o_valid    (pcf_wt_valid),
+      .o_tag      (pcf_wt_tag),
+      .o_wt16     (pcf_wt16)
+  );
+
+  // ENQUEUE
+  // The wire time of each frame is computed once, on its way in.
+  logic                      enq_valid;
+  logic      [ENQ_TAG_W-1:0] enq_tag;
+  fl_pmask_t                 enq_mask;
+  fl_desc_t                  enq_desc;
+  logic      [          1:0] enq_epoch;
+  logic      [     WT_W-1:0] enq_wt16;
+
+  fl_egr_wire #(
+      .WT_W (WT_W),
+      .TAG_W(ENQ_TAG_W)
+  ) u_enq_wire (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (i_enq_valid),
+      .i_len      (i_enq_desc.length),
+      .i_tag      ({i_enq_mask, i_enq_desc, epoch_r}),
+      .i_byte_time(i_cfg.byte_time),
+      .o_valid    (enq_valid),
+      .o_tag      (enq_tag),
+      .o_wt16     (enq_wt16)
+  );
+
+  assign {enq_mask, enq_desc, enq_epoch} = enq_tag;
+
+  // SCHEDULE RAM
+  logic [NUM_PORTS-1:0]               sched_req;
+  logic [NUM_PORTS-1:0]               sched_bank;
+  logic [NUM_PORTS-1:0][SCHED_AW-1:0] sched_addr;
+  logic [NUM_PORTS-1:0]               sched_gnt;
+  logic [NUM_PORTS-1:0]               sched_rsp_valid;
+  logic [NUM_PORTS-1:0][ ENTRY_W-1:0] sched_rsp;
+
+  fl_egr_sched #(
+      .ENTRY_W(ENTRY_W)
+  ) u_sched (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req_valid(sched_req),
+      .i_req_bank (sched_bank),
+      .i_req_addr (sched_addr),
+      .o_gnt      (sched_gnt),
+      .o_rsp_valid(sched_rsp_valid),
+      .o_rsp_entry(sched_rsp),
+      .i_tbl_valid(i_tbl_valid),
+      .i_tbl      (i_tbl),
+      .o_tbl_done (o_tbl_done),
+      .o_tbl_rdata(o_tbl_rdata),
+      .o_init_done(o_init_done)
+  );
+
+  // PORTS
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    fl_egr_port #(
+        .PORT_INDEX(p),
+        .WT_W      (WT_W),
+        .ENTRY_W   (ENTRY_W),
+        .CT_W      (CT_W)
+    ) u_port (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_init_done      (o_init_done),
+        .i_tt_start_win   (i_cfg.tt_start_win),
+        .i_quantum        (i_cfg.drr_quantum),
+        .i_static_delay   (i_cfg.static_delay[p]),
+        .i_sched_count    (i_cfg.sched_count[p]),
+        .i_cluster_len    (i_cfg.cluster_len),
+        .i_cycle_len      (i_cfg.cycle_len),
+        .i_margin_ns      (margin_ns_r),
+        .i_period16       (period16_r),
+        .i_pi             (i_cfg.pi),
+        .i_corr_en        (corr_en_r),
+        .i_corr_lo        (corr_lo_r),
+        .i_corr_hi        (corr_hi_r),
+        .i_corr_next_lo   (corr_next_lo_r),
+        .i_marker         (i_cfg.marker),
+        .i_pcf_vl         (i_cfg.pcf_vl_tx),
+        .i_src_mac        (i_cfg.src_mac),
+        .i_ethertype      (i_cfg.pcf_ethertype),
+        .i_sync_priority  (i_cfg.sync_priority),
+        .i_domain         (i_cfg.domain),
+        .i_pcf_wt16       (pcf_wt16),
+        .i_free_time      (i_free_time),
+        .i_cycle          (i_cycle),
+        .i_ctime_ns       (ctime_ns),
+        .i_cluster_start  (i_cluster_start),
+        .i_synced         (i_synced),
+        .i_bank           (i_bank),
+        .i_wrap_bank      (wrap_bank),
+        .i_bank_settled   (bank_settled),
+        .i_epoch          (epoch_r),
+        .i_enq_valid      (enq_valid && enq_mask[p]),
+        .i_enq_desc       (enq_desc),
+        .i_enq_wt16       (enq_wt16),
+        .i_enq_epoch      (enq_epoch),
+        .i_pcf_valid      (i_pcf_desc_valid),
+        .i_pcf_desc       (i_pcf_desc),
+        .o_sched_req      (sched_req[p]),
+        .o_sched_bank     (sched_bank[p]),
+        .o_sched_addr     (sched_addr[p]),
+        .i_sched_gnt      (sched_gnt[p]),
+        .i_sched_rsp_valid(sched_rsp_valid[p]),
+        .i_sched_rsp      (sched_rsp[p]),
+        .o_rd_valid       (o_rd_valid[p]),
+        .i_rd_ready       (i_rd_ready[p]),
+        .o_rd             (o_rd[p]),
+        .i_rd_rsp_valid   (i_rd_rsp_valid[p]),
+        .i_rd_rsp         (i_rd_rsp[p]),
+        .o_rel_valid      (o_rel_valid[p]),
+        .i_rel_ready      (i_rel_ready[p]),
+        .o_rel_head       (o_rel_head[p]),
+        .o_tx_tvalid      (o_tx_tvalid[p]),
+        .i_tx_tready      (i_tx_tready[p]),
+        .o_tx_tdata       (o_tx_tdata[p]),
+        .o_tx_tkeep       (o_tx_tkeep[p]),
+        .o_tx_tlast       (o_tx_tlast[p]),
+        .o_drop           (o_drop[p])
+    );
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_tx_quiet_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_init_done |-> (o_tx_tvalid == '0))
+  else $error("fl_egress: egress stream active before initialization");
+  a_no_enqueue_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_init_done |-> !i_enq_valid)
+  else $error("fl_egress: enqueue before initialization");
+`endif
+
+endmodule
