@@ -47,7 +47,7 @@ $(UNIT_BINS): $(BUILD)/unit/%: $(RTL_SRC) $$(wildcard dv/unit/$$(*D)/*)
 unit: $(UNIT_BINS)
 
 # TOP-LEVEL AND CLUSTER TESTBENCHES
-TOP_SV     := $(wildcard dv/tb/*.sv)
+TOP_SV     := $(sort $(wildcard dv/tb/*.sv))
 MODEL_C    := $(wildcard dv/model/*.c)
 $(BUILD)/top/Vtb_top: $(RTL_SRC) $(TOP_SV) $(MODEL_C) $(wildcard dv/model/*.h dv/tb/*.c)
 	mkdir -p $(@D)
@@ -57,7 +57,7 @@ $(BUILD)/top/Vtb_top: $(RTL_SRC) $(TOP_SV) $(MODEL_C) $(wildcard dv/model/*.h dv
 
 top: $(BUILD)/top/Vtb_top
 
-CLUSTER_SV := $(wildcard dv/cluster/*.sv)
+CLUSTER_SV := $(sort $(wildcard dv/cluster/*.sv))
 $(BUILD)/cluster/Vtb_cluster: $(RTL_SRC) $(CLUSTER_SV) $(MODEL_C) $(wildcard dv/model/*.h dv/cluster/*.c)
 	mkdir -p $(@D)
 	$(VERILATOR) $(VSIM_FLAGS) --Mdir $(@D) --top-module tb_cluster -o Vtb_cluster \

@@ -499,8 +499,10 @@ The APB4 port decodes 18 address bits. Registers are 32 bits wide at
 word-aligned addresses. Plain registers answer in the access phase with no
 wait state. A write honours ``i_pstrb`` on read-write registers. An access
 to an address that is not mapped or not word-aligned, and a write to a
-read-only register, answer with ``o_pslverr``. Writes that clear a counter
-and writes to SW_STEP ignore the strobes. ``i_pprot`` is ignored. Fields not listed read
+read-only register, answer with ``o_pslverr``. Writes that clear a per-port
+drop counter, CLIQUE_COUNT or LOSS_COUNT, and writes to SW_STEP, ignore the
+strobes. A write answered with ``o_pslverr`` changes nothing, the table
+holding register included. ``i_pprot`` is ignored. Fields not listed read
 as zero.
 
 Control and parameters
@@ -616,8 +618,9 @@ Tables are reached through windows of 8 bytes per entry. The low word of an
 entry is at +0 and the high word at +4. A write of a low word goes to a
 holding register shared by all tables. A write of a high word commits
 {high word, holding register} to the entry at once, so a lookup never sees
-half an entry. A read of either word reads the entry. Table writes must set
-every strobe, and a write with fewer answers ``o_pslverr``.
+half an entry. A read of either word reads the entry. Table writes, the
+clearing writes of the link drop counters included, must set every strobe,
+and a write with fewer answers ``o_pslverr``.
 
 ============  ================================  ======================================
 window        address                           entry

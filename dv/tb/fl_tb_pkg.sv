@@ -246,6 +246,7 @@ package fl_tb_pkg;
     int          start_win = 16;
     real         byte_time_ns = 52429.0 / 65536.0;
     bit          check_priority;
+    bit          check_order = 1;
     bit          check_guard = 1;
     bit          quiet;
     longint      last_activity;
@@ -354,7 +355,7 @@ package fl_tb_pkg;
         end
         if (o.tt || c.tt) continue;
         // queue order
-        if (o.queue == c.queue && o.last_cycle < c.last_cycle &&
+        if (check_order && o.queue == c.queue && o.last_cycle < c.last_cycle &&
             (o.in_port == c.in_port || o.last_cycle + 64 < c.last_cycle))
           error($sformatf("port %0d queue %0d: frame tag %0d (port %0d, last beat %0d) left before tag %0d (port %0d, last beat %0d)",
                           port, c.queue, c.tag, c.in_port, c.last_cycle, o.tag, o.in_port,
