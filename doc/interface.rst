@@ -274,10 +274,11 @@ frame chosen by deficit round robin over the eight BE queues with a quantum
 of DRR_QUANTUM bytes. A frame starts only if it ends before the port's next
 instant:
 
-``now + 2 cycles + (L + 27) x byte_time <= next instant``
+``now + G + (L + 27) x byte_time <= next instant``
 
 where the next instant is the next schedule entry of the port in time,
-occupied or not. A frame whose wire time spans the correction point (below)
+occupied or not, and G covers the start latency and the age of the values
+the decision uses: 7 x ceil(PERIOD in ns) + 1 ns, 22 ns at 425 MHz. A frame whose wire time spans the correction point (below)
 must also leave Π more. A frame that does not fit waits, and a frame further
 down the order that fits may go first. While no instant is scheduled the
 check always passes.

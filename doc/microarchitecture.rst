@@ -107,7 +107,8 @@ Buffer to egress
 ----------------
 
 Egress port blocks each take at most one enqueue per cycle and never refuse
-one. Reads carry ``tt`` for TT prefetch. Per bank the grant order is TT
+one. An enqueue takes effect three cycles after its pulse, because the
+frame's wire time is computed on the way in. Reads carry ``tt`` for TT prefetch. Per bank the grant order is TT
 reads, other reads, then writes, round robin within each group. The read
 response carries the cell's link. A release names a frame's head cell. The
 buffer manager decrements the frame's reference count and, at zero, walks the
