@@ -8,6 +8,9 @@ import subprocess
 import sys
 import time
 
+# Wall-clock limit per test in seconds; a test that reaches it has failed.
+SUITE_TIMEOUT = {"cluster": 1500}
+
 SUITES = {
     "bufmgr": ("dv/unit/bufmgr/tests.txt", "unit/bufmgr/Vtb_bufmgr"),
     "compress": ("dv/unit/compress/tests.txt", "unit/compress/Vtb_compress"),
@@ -69,7 +72,7 @@ def main():
     parser.add_argument("--build", default="build")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--suite", action="append")
     parser.add_argument("--only")
     opts = parser.parse_args()
@@ -91,7 +94,8 @@ def main():
     passed = failed = expected = 0
     unexpected = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        futures = [pool.submit(run_one, opts.build, s, n, a, opts.seed, opts.timeout)
+        futures = [pool.submit(run_one, opts.build, s, n, a, opts.seed,
+                               SUITE_TIMEOUT.get(s, opts.timeout))
                    for s, n, a in jobs]
         for future in concurrent.futures.as_completed(futures):
             test_id, ok, note, secs, log = future.result()

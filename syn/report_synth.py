@@ -15,9 +15,11 @@ for design in sorted(work.glob("reports/*/foula_*/base")):
 
     # CELLS AND MACROS
     stat = stat_file.read_text(errors="replace")
-    cells = re.search(r"^\s*(\d+)\s+\S+\s+cells$", stat, re.M)
-    area = re.search(r"Chip area for module .*: ([\d.]+)", stat)
-    macros = sum(int(count) for count in re.findall(r"^\s*(\d+)\s+\S+\s+fake\w+$", stat, re.M))
+    # A hierarchical netlist ends with a summary over all modules, so the last count is the total
+    cells = re.findall(r"^\s*(\d+)\s+\S+\s+cells$", stat, re.M)
+    total = stat[stat.rfind(" cells\n"):]
+    area = re.search(r"Chip area for (?:top )?module .*: ([\d.]+)", total)
+    macros = sum(int(count) for count in re.findall(r"^\s*(\d+)\s+\S+\s+fake\w+$", total, re.M))
 
     # WORST SETUP PATH
     slack, corner, start, end = "-", "-", "-", "-"
@@ -34,7 +36,7 @@ for design in sorted(work.glob("reports/*/foula_*/base")):
         end = path_end.group(1) if path_end else "-"
         corner = path_corner.group(1) if path_corner else "-"
 
-    rows.append((name, cells.group(1) if cells else "-", str(macros),
+    rows.append((name, cells[-1] if cells else "-", str(macros),
                  "%.0f" % float(area.group(1)) if area else "-", slack, corner, start, end))
 
 header = ("design", "cells", "macros", "area um2", "slack ps", "corner", "worst path from", "to")

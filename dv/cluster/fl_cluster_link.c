@@ -1,3 +1,4 @@
+#define _POSIX_C_SOURCE 200809L
 #include <math.h>
 #include <stdint.h>
 #include <stdio.h>
@@ -6,14 +7,15 @@
 #include <time.h>
 
 #include "../model/fl_sync_model.h"
+#include "fl_cluster.h"
 
 #ifdef __cplusplus
 extern "C" {
 #endif
 
-#define NODES 6
+#define NODES FLK_NODES
 #define PORTS 8
-#define CYCLE_NS (1e9 / 425e6)
+#define CYCLE_NS FLK_CYCLE_NS
 #define NOMINAL_PERIOD 0x25A5A5A6u
 #define TWO28 268435456.0
 #define MAX_FRAME 1536
@@ -29,6 +31,7 @@ extern "C" {
 #define TOL_STEP 16.0   // correction step, ns
 #define TOL_TIME 24.0   // o_sync_time against the model, ns
 #define MATCH_LAG 3000.0
+#define READY_AFTER 4400  // init sweep of 4,096 cycles and some margin
 #define POLL_LAG 45000.0
 
 // PCF TYPES
@@ -109,6 +112,7 @@ typedef struct {
 
 typedef struct {
   int in_reset;
+  long long released;
   int role;
   long long seg_cycle;
   uint64_t seg_base;  // timer at seg_cycle, 2^-28 ns
@@ -268,7 +272,7 @@ static void listen_model(const fsy_event *event, void *context) {
 }
 
 // SETUP
-void flk_init(int seed, int min_delay_ns, int max_delay_ns, int verbosity) {
+void flk_link_init(int seed, int min_delay_ns, int max_delay_ns, int verbosity) {
   int n, p, k, c;
   uint64_t state = (uint64_t)seed * 0x9E3779B97F4A7C15ull + 12345;
   memset(nodes, 0, sizeof nodes);
@@ -313,6 +317,7 @@ void flk_rearm(long long cycles) {
   window_cycles = cycles;
 }
 void flk_set_faulty(int n, int faulty) { nodes[n].faulty = faulty; }
+int flk_faulty(int n) { return nodes[n].faulty; }
 void flk_cut(int n, int p, int cut) { link_cut[n][p] = cut; }
 
 void flk_rule(int action, int src, int dst_mask, int type, long long from, long long to,
@@ -349,6 +354,7 @@ void flk_reset(int n, long long cycle, int asserted) {
     return;
   }
   node->in_reset = 0;
+  node->released = cycle;
   node->seg_cycle = cycle;
   node->seg_base = 0;
   node->period = NOMINAL_PERIOD;
@@ -596,8 +602,12 @@ long long flk_rx_step(long long cycle, long long accepted) {
           in->head = (in->head + 1) % QUEUE_DEPTH;
           in->count--;
         }
+      } else if (in->active && in->beat > 0 && !nodes[m].in_reset) {
+        fail("%s port %d dropped o_rx_tready inside a frame", names[m], q);
       } else if (in->active && in->beat == 0 && in->shown) {
         // A cable does not wait: a frame the core cannot take at its first beat is lost.
+        if (!nodes[m].in_reset && cycle > nodes[m].released + READY_AFTER)
+          fail("%s port %d o_rx_tready low after initialization", names[m], q);
         frames_refused++;
         in->active = 0;
         in->head = (in->head + 1) % QUEUE_DEPTH;
@@ -770,18 +780,16 @@ void flk_poll(int n, long long cycle, int status, int last_corr, int counts) {
 }
 
 // PRECISION AND PERIODIC CHECKS
-static long long sample_time[NODES];
-static int sample_valid[NODES];
-
-void flk_sample(int n, long long time, int valid) {
-  sample_time[n] = time;
-  sample_valid[n] = valid;
-}
-
 // Returns 1 once the precision window is over.
-int flk_sample_end(long long cycle) {
+int flk_check(long long cycle, const long long *sample_time, const int *sample_valid) {
   int n, m, all = 1;
   now_cycle = cycle;
+  if (verbose && cycle % 100000 == 0) {
+    struct timespec t;
+    clock_gettime(CLOCK_MONOTONIC, &t);
+    printf("progress cycle %lld, %.0f s\n", cycle,
+           (t.tv_sec - wall_start.tv_sec) + 1e-9 * (t.tv_nsec - wall_start.tv_nsec));
+  }
   for (n = 0; n < NODES; n++) {
     if (nodes[n].in_reset) continue;
     fsy_advance(n, timer_at(n, cycle));

@@ -131,6 +131,7 @@ typedef struct {
   uint32_t async_memb;
 
   record_t rec[MAX_RECORDS];
+  int rec_top;  // one past the highest record in use
   process_t proc[NUM_PROC];
   result_t res[MAX_RESULTS];
 } node_t;
@@ -585,18 +586,6 @@ static void release_sm(node_t *n, double t, record_t *r) {
 static void release_cm(node_t *n, double t, record_t *r) {
   int next = (n->cycle + 1) % cluster_len(n);
   switch (r->type) {
-    case FSY_CS:
-      if (n->state == FSY_INTEGRATE || n->state == FSY_COLD_START) {
-        // Relayed at arrival, so the state seen then decides; the TC keeps the
-        // reference at tr - Dt whenever the relay leaves.
-        int late_change = n->state_t > r->tr;
-        send(n, t, FSY_CS, 0, 0, r->memb, r->tp - dmax(n), r->tp + TX_SLACK, late_change);
-        if (n->state == FSY_INTEGRATE)
-          set_state(n, t, FSY_COLD_START, r->tr - 100.0, r->tp + PQ_LAG + 2000.0);
-      } else if (n->state_t > r->tr) {
-        send(n, t, FSY_CS, 0, 0, r->memb, r->tp - dmax(n), r->tp + TX_SLACK, 1);
-      }
-      break;
     case FSY_IN:
       if (n->state == FSY_INTEGRATE || n->state == FSY_COLD_START ||
           (synced(n) && (r->cycle == n->cycle || r->cycle == next)))
@@ -689,7 +678,7 @@ void fsy_advance(int node, double t) {
     for (i = 0; i < NUM_PROC; i++)
       if (n->proc[i].busy)
         consider(n->proc[i].tp1 + n->proc[i].window * obs(n), EV_WINDOW, i, &when, &kind, &index);
-    for (i = 0; i < MAX_RECORDS; i++)
+    for (i = 0; i < n->rec_top; i++)
       if (n->rec[i].used && !n->rec[i].released)
         consider(n->rec[i].tp, EV_RELEASE, i, &when, &kind, &index);
     for (i = 0; i < MAX_RESULTS; i++)
@@ -820,7 +809,18 @@ void fsy_rx(int node, int port, double tr, int vl_kind, int sm_bit, const unsign
   }
   tp = tr + limit - dt;
 
+  // A CM relays a CS at once, without waiting for its permanence point.
+  if (type == FSY_CS && role(n) == FSY_ROLE_CM) {
+    if (n->state == FSY_INTEGRATE || n->state == FSY_COLD_START) {
+      send(n, tr, FSY_CS, 0, 0, memb, tr - dt, tr + TX_SLACK, 0);
+      if (n->state == FSY_INTEGRATE)
+        set_state(n, tr, FSY_COLD_START, tr - 100.0, tp + PQ_LAG + 2000.0);
+    }
+    return;
+  }
+
   // permanence queue, each record held from arrival to release plus the lag
+  while (n->rec_top > 0 && !n->rec[n->rec_top - 1].used) n->rec_top--;
   for (i = 0; i < MAX_RECORDS; i++) {
     record_t *r = &n->rec[i];
     if (r->used && r->released && r->tp + PQ_LAG <= tr) r->used = 0;
@@ -837,6 +837,7 @@ void fsy_rx(int node, int port, double tr, int vl_kind, int sm_bit, const unsign
   }
   n->rec[slot].used = 1;
   n->rec[slot].released = 0;
+  if (slot >= n->rec_top) n->rec_top = slot + 1;
   n->rec[slot].port = port;
   n->rec[slot].type = type;
   n->rec[slot].cycle = cycle;

@@ -1,0 +1,720 @@
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "fl_cluster.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define NODES FLK_NODES
+#define CM1 FLK_CM1
+#define CM2 FLK_CM2
+#define SM1 FLK_SM1
+#define SM2 FLK_SM2
+#define SM3 FLK_SM3
+#define SM4 FLK_SM4
+#define INT_CYCLE FLK_INT_CYCLE
+#define CHECK_CYCLES 400  // checker period, below 1 us
+#define POLL_CYCLES 850
+
+// REGISTERS
+#define REG_ID 0x000
+#define REG_CTRL 0x008
+#define REG_NODE 0x00C
+#define REG_MARKER 0x014
+#define REG_PCF_VL 0x018
+#define REG_SRC_MAC_LO 0x01C
+#define REG_SRC_MAC_HI 0x020
+#define REG_MASTER_MASK 0x024
+#define REG_PERIOD 0x028
+#define REG_PCF_PORTS 0x02C
+#define REG_OBS_WINDOW 0x040
+#define REG_DMAX 0x044
+#define REG_TCO 0x048
+#define REG_PI 0x04C
+#define REG_CYCLE_LEN 0x050
+#define REG_CLUSTER_LEN 0x054
+#define REG_DISPATCH 0x058
+#define REG_CA_OFFSET 0x05C
+#define REG_CS_PERIOD 0x060
+#define REG_LISTEN_TIMEOUT 0x064
+#define REG_CA_TIMEOUT 0x068
+#define REG_THRESH 0x06C
+#define REG_RATE 0x070
+#define REG_RATE_LIMIT 0x074
+#define REG_PQ_LIMIT 0x078
+#define REG_STATUS 0x0C0
+#define REG_LAST_CORR 0x0C4
+#define REG_MEMB_COUNTS 0x0C8
+#define REG_CLIQUE_COUNT 0x0CC
+#define REG_LOSS_COUNT 0x0D0
+#define REG_SW_STEP 0x0EC
+#define REG_PORT_BASE 0x100
+#define REG_DROP_BASE 0x400
+#define WIN_VL 0x10000
+#define WIN_POL 0x34000
+
+// CLUSTER SETTINGS
+#define P_NS 1000
+#define DMAX_NS 30000
+#define TCO_NS 1000
+#define PI_NS 1000
+#define CYCLE_NS 100000
+#define DISPATCH_NS 2000
+#define CA_OFFSET_NS 1000
+#define CS_PERIOD_NS 100000
+#define LISTEN_NS 300000
+#define CA_TIMEOUT_NS 200000
+#define THRESH 0x04030302  // loss 4, stable cycles 3, stable 3, integrate 2
+#define TS_SM (DISPATCH_NS + 2 * DMAX_NS + 2 * P_NS + TCO_NS)
+#define TS_CM (DISPATCH_NS + DMAX_NS + 2 * P_NS + TCO_NS)
+#define MARKER 0xABCDEF01u
+#define NODE_FIELDS ((5 << 16) | (3 << 8))  // priority 5, domain 3
+#define FAULT_STEP (-21 * 50)
+
+// APB OPERATION TAGS
+enum { TAG_NONE, TAG_ID, TAG_STATUS, TAG_CORR, TAG_COUNTS, TAG_MEMBERS, TAG_CLIQUE, TAG_LOSS, TAG_DROP };
+
+// ACTIONS
+enum {
+  A_RESET = 1,
+  A_RELEASE,
+  A_FAULTY,
+  A_STEP,
+  A_WAIT_VALID,
+  A_MEMBERS,
+  A_CS_TC,
+  A_BABBLE,
+  A_FORGE_NEXT,
+  A_FORGE_RANDOM,
+  A_LYING_CM,
+  A_LYING_DROPS,
+  A_REARM,
+  A_WAIT_SYNC,
+  A_STRAY_CS,
+  A_SEEN_COLD_START,
+  A_ENABLE_ALL
+};
+
+typedef struct {
+  int write, addr, data, tag, extra;
+} apb_op_t;
+
+#define APB_DEPTH 256
+typedef struct {
+  apb_op_t op[APB_DEPTH];
+  int head, count;
+  int busy;
+  apb_op_t current;
+  int polling;
+  long long next_poll;
+  int poll_status, poll_corr;
+  int hold_reset;
+  int in_reset;
+  int enable_after_config;
+  int was_valid;
+  long long first_valid;
+  long long time;
+  int valid;
+} core_t;
+
+typedef struct {
+  int used;
+  long long at;
+  int kind, node, a;
+  long long b;
+} action_t;
+
+#define MAX_ACTIONS 256
+static core_t core[NODES];
+static action_t actions[MAX_ACTIONS];
+static char test_name[64];
+static int verbose;
+static int high_integrity;
+static int test_kind;
+static int min_delay = 500, max_delay = 25000;
+static long long window = 32 * INT_CYCLE;
+static long long max_cycles = 2400000;
+static long long sync_seen = -1;
+static long long final_at = -1;
+static int final_pending = -1;
+static int finished;
+static char verdict[320];
+static uint64_t rng = 88172645463325252ull;
+static const char *names[NODES] = {"CM1", "CM2", "SM1", "SM2", "SM3", "SM4"};
+static const double rho[NODES] = {-2.5e-4, -0.5e-4, -1.5e-4, 0.5e-4, 1.5e-4, 2.5e-4};
+
+enum {
+  T_EXP1, T_EXP2, T_EXP3, T_EXP4, T_EXP5, T_EXP6, T_STAGGERED, T_RELAYED, T_BABBLING, T_LYING_TIME,
+  T_LYING_CM, T_REMNANT, T_CM_REJOIN, T_COLD_START
+};
+static const char *test_names[] = {"exp1", "exp2", "exp3", "exp4", "exp5", "exp6",
+                                   "staggered_power_up", "relayed_cs_two_hops", "babbling_sm",
+                                   "lying_cluster_time", "lying_cm", "remnant", "cm_rejoin",
+                                   "cold_start"};
+
+static long long us(double value) { return (long long)(value * 425.0 + 0.5); }
+
+static unsigned draw(unsigned range) {
+  rng ^= rng << 13;
+  rng ^= rng >> 7;
+  rng ^= rng << 17;
+  return (unsigned)(rng % range);
+}
+
+// APB QUEUES
+static void apb_push(int n, int write, int addr, int data, int tag, int extra) {
+  core_t *c = &core[n];
+  apb_op_t *op;
+  if (c->count == APB_DEPTH) {
+    flk_fail("APB queue full");
+    return;
+  }
+  op = &c->op[(c->head + c->count) % APB_DEPTH];
+  op->write = write;
+  op->addr = addr;
+  op->data = data;
+  op->tag = tag;
+  op->extra = extra;
+  c->count++;
+}
+
+static void wr(int n, int addr, int data) { apb_push(n, 1, addr, data, TAG_NONE, 0); }
+static void rd(int n, int addr, int tag, int extra) { apb_push(n, 0, addr, 0, tag, extra); }
+static void wr64(int n, int addr, uint64_t value) {
+  wr(n, addr, (int)(uint32_t)value);
+  wr(n, addr + 4, (int)(uint32_t)(value >> 32));
+}
+
+int flk_apb_request(int n, long long cycle, int *write, int *addr, int *data) {
+  core_t *c = &core[n];
+  (void)cycle;
+  if (c->hold_reset || c->in_reset || c->busy || !c->count) return 0;
+  c->current = c->op[c->head];
+  c->head = (c->head + 1) % APB_DEPTH;
+  c->count--;
+  c->busy = 1;
+  *write = c->current.write;
+  *addr = c->current.addr;
+  *data = c->current.data;
+  return 1;
+}
+
+static void final_read_done(void) {
+  if (final_pending > 0) final_pending--;
+}
+
+void flk_apb_done(int n, long long cycle, int rdata, int error) {
+  core_t *c = &core[n];
+  apb_op_t *op = &c->current;
+  char text[160];
+  if (!c->busy) return;
+  c->busy = 0;
+  if (error == 2) {
+    if (op->tag >= TAG_CLIQUE) final_read_done();
+    return;
+  }
+  if (error) {
+    snprintf(text, sizeof text, "%s APB %s 0x%05x answered with an error", names[n],
+             op->write ? "write" : "read", op->addr);
+    flk_fail(text);
+  }
+  if (op->write) {
+    if (!error) flk_apb_write(n, op->addr, op->data, cycle);
+    return;
+  }
+  switch (op->tag) {
+    case TAG_ID:
+      if ((uint32_t)rdata != 0x464C5454u) {
+        snprintf(text, sizeof text, "%s ID reads 0x%08x", names[n], rdata);
+        flk_fail(text);
+      }
+      break;
+    case TAG_STATUS:
+      c->poll_status = rdata;
+      break;
+    case TAG_CORR:
+      c->poll_corr = rdata;
+      break;
+    case TAG_COUNTS:
+      if (c->polling) flk_poll(n, cycle, c->poll_status, c->poll_corr, rdata);
+      break;
+    case TAG_MEMBERS:
+      if ((rdata & 63) != op->extra) {
+        snprintf(text, sizeof text, "%s sync count %d, expected all %d members", names[n], rdata & 63,
+                 op->extra);
+        flk_fail(text);
+      }
+      break;
+    case TAG_CLIQUE:
+      c->poll_status = rdata;
+      final_read_done();
+      break;
+    case TAG_LOSS:
+      flk_final_node(n, c->poll_status, rdata, 0, -1, 0);
+      final_read_done();
+      break;
+    case TAG_DROP:
+      flk_final_node(n, 0, 0, op->extra >> 8, op->extra & 255, rdata);
+      final_read_done();
+      break;
+  }
+}
+
+// CONFIGURATION
+static int pcf_vl(int n) { return n < SM1 ? 0x2200 + n : 0x1100 + n - SM1; }
+
+static int ctrl_of(int n) { return (n < SM1 ? 2 : 0) | (high_integrity << 2) | (1 << 4); }
+
+static uint64_t vl_entry(int in_port, int kind, int sm_bit, int tag, int policer) {
+  return 1ull | (1ull << 1) | ((uint64_t)in_port << 3) | ((uint64_t)kind << 6) |
+         ((uint64_t)sm_bit << 8) | ((uint64_t)tag << 16) | ((uint64_t)policer << 40);
+}
+
+static void configure(int n) {
+  int cm = n < SM1, p, bank;
+  int ports = cm ? 4 : 2;
+  double period = 268435456.0 * (1e9 / 425e6) * (1.0 + rho[n]);
+  wr(n, REG_CTRL, ctrl_of(n));
+  wr(n, REG_NODE, NODE_FIELDS | (cm ? 0 : n - SM1));
+  wr(n, REG_MARKER, (int)MARKER);
+  wr(n, REG_PCF_VL, pcf_vl(n));
+  wr(n, REG_SRC_MAC_LO, 0x0A000000 + n);
+  wr(n, REG_SRC_MAC_HI, 0x0002);
+  wr(n, REG_MASTER_MASK, 0xF);
+  wr(n, REG_PERIOD, (int)(uint32_t)(period + 0.5));
+  wr(n, REG_PCF_PORTS, cm ? 0x0F : 0x03);
+  wr(n, REG_OBS_WINDOW, P_NS);
+  wr(n, REG_DMAX, DMAX_NS);
+  wr(n, REG_TCO, TCO_NS);
+  wr(n, REG_PI, PI_NS);
+  wr(n, REG_CYCLE_LEN, CYCLE_NS);
+  wr(n, REG_CLUSTER_LEN, 8);
+  wr(n, REG_DISPATCH, DISPATCH_NS);
+  wr(n, REG_CA_OFFSET, CA_OFFSET_NS);
+  wr(n, REG_CS_PERIOD, CS_PERIOD_NS);
+  wr(n, REG_LISTEN_TIMEOUT, LISTEN_NS);
+  wr(n, REG_CA_TIMEOUT, CA_TIMEOUT_NS);
+  wr(n, REG_THRESH, THRESH);
+  wr(n, REG_RATE, 4);
+  wr(n, REG_RATE_LIMIT, 0);
+  wr(n, REG_PQ_LIMIT, 8);
+  for (p = 0; p < ports; p++) wr(n, REG_PORT_BASE + 32 * p, flk_link_delay_ns(n, p));
+
+  // PCF VLs, each source with a generous policer of its own
+  for (p = 0; p < ports; p++) {
+    int source = cm ? SM1 + p : p;
+    int vl = pcf_vl(source);
+    wr64(n, WIN_VL + 8 * (vl & 0xFFF), vl_entry(p, cm ? 1 : 2, cm ? p : 0, vl >> 12, p));
+    for (bank = 0; bank < 2; bank++) wr64(n, WIN_POL + 0x2000 * bank + 8 * p, (1000000ull << 32) | 100);
+  }
+  rd(n, REG_ID, TAG_ID, 0);
+}
+
+static void enable(int n) {
+  wr(n, REG_CTRL, ctrl_of(n) | 0x100);
+  core[n].polling = 1;
+}
+
+// RESETS
+static void hold_reset(int n) {
+  core[n].hold_reset = 1;
+  core[n].polling = 0;
+  core[n].count = 0;
+  if (verbose) printf("%s held in reset\n", names[n]);
+}
+
+static void release_reset(int n, int enable_after) {
+  core[n].hold_reset = 0;
+  core[n].enable_after_config = enable_after;
+}
+
+int flk_reset_bits(long long cycle) {
+  int n, bits = 0;
+  for (n = 0; n < NODES; n++) {
+    core_t *c = &core[n];
+    if (c->hold_reset != c->in_reset) {
+      c->in_reset = c->hold_reset;
+      flk_reset(n, cycle + 1, c->in_reset);
+      if (!c->in_reset) {
+        c->count = 0;
+        configure(n);
+        if (c->enable_after_config) enable(n);
+      }
+    }
+    if (!c->in_reset) bits |= 1 << n;
+  }
+  return bits;
+}
+
+// SCHEDULE
+static void at(long long when, int kind, int node, int a, long long b) {
+  int i;
+  for (i = 0; i < MAX_ACTIONS; i++)
+    if (!actions[i].used) break;
+  if (i == MAX_ACTIONS) {
+    flk_fail("action table full");
+    return;
+  }
+  actions[i].used = 1;
+  actions[i].at = when;
+  actions[i].kind = kind;
+  actions[i].node = node;
+  actions[i].a = a;
+  actions[i].b = b;
+}
+
+static long long cycle_time(int n) { return core[n].time % CYCLE_NS; }
+
+// Cycles until node n's synchronized clock shows cycle time target.
+static long long cycles_to(int n, int target) {
+  long long ahead = ((long long)target - cycle_time(n) + CYCLE_NS) % CYCLE_NS;
+  return (long long)(ahead / FLK_CYCLE_NS);
+}
+
+static void omission(long long sync, int source, int receivers, int at_cycle) {
+  long long from = sync + at_cycle * INT_CYCLE;
+  flk_rule(FLK_DROP, source, receivers, 0, from, from + INT_CYCLE, 0);
+}
+
+static void silent_restarts(long long first, int n) {
+  int i;
+  at(first, A_FAULTY, n, 1, 0);
+  for (i = 0; i < 5; i++) {
+    at(first + i * us(80), A_RESET, n, 0, 0);
+    at(first + i * us(80) + us(50), A_RELEASE, n, 1, 0);
+  }
+  at(first + 4 * us(80) + us(50) + 1, A_WAIT_VALID, n, 0, first + 4 * us(80) + 6 * INT_CYCLE);
+}
+
+static void correction_faults(long long sync, int n, int recover) {
+  int i;
+  for (i = 0; i < 3; i++) at(sync + (12 + 2 * i) * INT_CYCLE, A_STEP, n, recover, 0);
+}
+
+// Runs once all fault-free nodes are first in SYNC.
+static void on_sync(long long s) {
+  int n;
+  switch (test_kind) {
+    case T_EXP2:
+      silent_restarts(s + us(40), SM2);
+      break;
+    case T_EXP3:
+      omission(s, SM2, 1 << CM1, 22);
+      omission(s, CM1, (1 << SM3) | (1 << SM4), 27);
+      break;
+    case T_EXP4:
+      correction_faults(s, SM3, 0);
+      break;
+    case T_EXP5:
+      omission(s, SM2, 1 << CM1, 22);
+      omission(s, CM1, (1 << SM3) | (1 << SM4), 27);
+      correction_faults(s, SM3, 1);
+      break;
+    case T_EXP6:
+      silent_restarts(s + us(40), SM1);
+      correction_faults(s, SM3, 1);
+      omission(s, SM2, 1 << CM1, 22);
+      omission(s, SM4, 1 << CM2, 27);
+      break;
+    case T_STAGGERED:
+      at(s + 2 * INT_CYCLE, A_MEMBERS, 0, 4, 0);
+      break;
+    case T_RELAYED:
+      at(s, A_CS_TC, 0, 0, 0);
+      at(s + 2 * INT_CYCLE, A_MEMBERS, 0, 4, 0);
+      break;
+    case T_BABBLING:
+      at(s + 2 * INT_CYCLE, A_BABBLE, SM3, 0, s + 11 * INT_CYCLE);
+      break;
+    case T_LYING_TIME:
+      flk_rule(FLK_CTIME, SM2, 1 << CM1, 2, s + 2 * INT_CYCLE, (long long)1 << 62, (long long)1 << 40);
+      at(s + 4 * INT_CYCLE, A_FAULTY, CM1, 1, 0);
+      at(s + 4 * INT_CYCLE, A_RESET, CM1, 0, 0);
+      at(s + 4 * INT_CYCLE + us(20), A_RELEASE, CM1, 1, 0);
+      at(s + 4 * INT_CYCLE + us(21), A_WAIT_VALID, CM1, 0, s + 8 * INT_CYCLE);
+      break;
+    case T_LYING_CM:
+      for (n = 0; n < 6; n++) at(s + (2 + n) * INT_CYCLE, A_LYING_CM, CM2, 0, 0);
+      at(s + 9 * INT_CYCLE, A_LYING_DROPS, 0, 6, 0);
+      break;
+    case T_REMNANT:
+      for (n = 0; n < NODES; n++) at(s + 3 * INT_CYCLE, A_FAULTY, n, 1, 0);
+      for (n = SM2; n <= SM4; n++) {
+        at(s + 3 * INT_CYCLE, A_RESET, n, 0, 0);
+        at(s + 3 * INT_CYCLE + us(20), A_RELEASE, n, 1, 0);
+      }
+      at(s + 3 * INT_CYCLE + us(20), A_REARM, 0, 0, 8 * INT_CYCLE);
+      at(s + 3 * INT_CYCLE + us(21), A_WAIT_SYNC, 0, 0, s + 33 * INT_CYCLE);
+      break;
+    case T_CM_REJOIN:
+      at(s + 3 * INT_CYCLE, A_FAULTY, CM2, 1, 0);
+      at(s + 3 * INT_CYCLE, A_RESET, CM2, 0, 0);
+      at(s + 3 * INT_CYCLE + us(20), A_RELEASE, CM2, 1, 0);
+      at(s + 3 * INT_CYCLE + us(40), A_STRAY_CS, SM4, 1, 0);
+      at(s + 3 * INT_CYCLE + us(41), A_WAIT_VALID, CM2, 0, s + 7 * INT_CYCLE);
+      at(s + 7 * INT_CYCLE, A_SEEN_COLD_START, CM2, 0, 0);
+      break;
+  }
+}
+
+// One action; returns 0 when it must be tried again at the next cycle.
+static int run_action(action_t *a, long long cycle) {
+  int n = a->node, p, k;
+  char text[160];
+  switch (a->kind) {
+    case A_RESET:
+      hold_reset(n);
+      return 1;
+    case A_RELEASE:
+      release_reset(n, a->a);
+      return 1;
+    case A_FAULTY:
+      flk_set_faulty(n, a->a);
+      if (verbose) printf("%s %s\n", names[n], a->a ? "marked faulty" : "back in the precision check");
+      return 1;
+    case A_STEP:
+      // Just after the node's correction point, so the step is taken at once.
+      if (cycle_time(n) < TS_SM + PI_NS + 5000 || cycle_time(n) > TS_SM + PI_NS + 6000) return 0;
+      printf("%s SW_STEP %d ns at cycle %lld\n", names[n], FAULT_STEP, cycle);
+      flk_set_faulty(n, 1);
+      wr(n, REG_SW_STEP, FAULT_STEP);
+      if (a->a) at(cycle + us(100), A_FAULTY, n, 0, 0);
+      return 1;
+    case A_WAIT_VALID:
+      if (core[n].valid) {
+        flk_set_faulty(n, 0);
+        printf("%s back in SYNC at cycle %lld\n", names[n], cycle);
+        return 1;
+      }
+      if (cycle < a->b) return 0;
+      snprintf(text, sizeof text, "%s did not come back to SYNC", names[n]);
+      flk_fail(text);
+      return 1;
+    case A_MEMBERS:
+      for (k = 0; k < NODES; k++) rd(k, REG_MEMB_COUNTS, TAG_MEMBERS, a->a);
+      return 1;
+    case A_CS_TC:
+      if (flk_max_cs_tc() <= DMAX_NS) {
+        snprintf(text, sizeof text, "largest relayed CS TC %lld ns, not above Dmax", flk_max_cs_tc());
+        flk_fail(text);
+      } else {
+        printf("largest relayed CS TC %lld ns, Dmax %d ns\n", flk_max_cs_tc(), DMAX_NS);
+      }
+      return 1;
+    case A_BABBLE:
+      // An IN for the next cycle just before the node's own, then two with made-up cycles.
+      if (cycle >= a->b) return 1;
+      at(cycle + cycles_to(n, DISPATCH_NS - 500), A_FORGE_NEXT, n, 0, 0);
+      at(cycle + cycles_to(n, 20000 + draw(15000)), A_FORGE_RANDOM, n, 0, 0);
+      at(cycle + cycles_to(n, 45000 + draw(40000)), A_FORGE_RANDOM, n, 0, 0);
+      at(cycle + INT_CYCLE, A_BABBLE, n, 0, a->b);
+      return 1;
+    case A_FORGE_NEXT: {
+      long long ctime = core[n].time / CYCLE_NS * CYCLE_NS;
+      int number = (int)((ctime / CYCLE_NS + 1) % 8);
+      for (p = 0; p < 2; p++) flk_forge(n, p, 2, number, 1 << (n - SM1), ctime + CYCLE_NS, cycle);
+      return 1;
+    }
+    case A_FORGE_RANDOM: {
+      long long ctime = core[n].time / CYCLE_NS * CYCLE_NS;
+      int number = (int)((ctime / CYCLE_NS + 2 + draw(6)) % 8);
+      for (p = 0; p < 2; p++)
+        flk_forge(n, p, 2, number, 1 << (n - SM1), (long long)draw(1000) * CYCLE_NS, cycle);
+      return 1;
+    }
+    case A_LYING_CM: {
+      long long ctime;
+      int number;
+      if (cycle_time(n) < TS_CM || cycle_time(n) > TS_CM + 1000) return 0;
+      ctime = core[n].time / CYCLE_NS * CYCLE_NS;
+      number = (int)((ctime / CYCLE_NS) % 8);
+      for (p = 0; p < 4; p++) {
+        flk_forge(n, p, 2, number, -1, ctime, cycle);
+        flk_forge(n, p, 2, number, 5, ctime + ((long long)1 << 40), cycle);
+      }
+      return 1;
+    }
+    case A_LYING_DROPS:
+      for (k = SM1; k <= SM4; k++)
+        if (flk_model_drops(k, 1, 6) != a->a) {
+          snprintf(text, sizeof text, "%s counted %d PCF_SOURCE drops, %d were forged", names[k],
+                   flk_model_drops(k, 1, 6), a->a);
+          flk_fail(text);
+        }
+      return 1;
+    case A_REARM:
+      flk_rearm(a->b);
+      for (k = 0; k < NODES; k++) flk_set_faulty(k, 0);
+      return 1;
+    case A_WAIT_SYNC:
+      if (flk_sync_cycle() >= 0) {
+        printf("cluster back in SYNC at cycle %lld\n", flk_sync_cycle());
+        return 1;
+      }
+      if (cycle < a->b) return 0;
+      flk_fail("the cluster did not recover");
+      finished = 1;
+      return 1;
+    case A_STRAY_CS:
+      flk_forge(n, a->a, 4, 0, 1 << (n - SM1), 0, cycle);
+      return 1;
+    case A_SEEN_COLD_START:
+      if (!flk_state_seen(n, 2, 0) || !flk_state_seen(n, 2, 1)) {
+        snprintf(text, sizeof text, "%s did not pass COLD_START on the stray CS", names[n]);
+        flk_fail(text);
+      }
+      return 1;
+    case A_ENABLE_ALL:
+      for (k = 0; k < NODES; k++)
+        if (core[k].count || core[k].busy) return 0;
+      for (k = 0; k < NODES; k++) enable(k);
+      return 1;
+  }
+  return 1;
+}
+
+// ENTRY POINTS
+void flk_init(const char *test, int seed, int verbosity) {
+  int n;
+  snprintf(test_name, sizeof test_name, "%s", test);
+  verbose = verbosity;
+  rng ^= (uint64_t)seed * 0x9E3779B97F4A7C15ull;
+  test_kind = -1;
+  for (n = 0; n < (int)(sizeof test_names / sizeof test_names[0]); n++)
+    if (!strcmp(test, test_names[n])) test_kind = n;
+  high_integrity = test_kind == T_EXP5 || test_kind == T_EXP6;
+  if (test_kind == T_RELAYED) min_delay = 15500;
+  if (test_kind >= T_STAGGERED) {
+    window = 12 * INT_CYCLE;
+    max_cycles = 2000000;
+  }
+  if (test_kind == T_COLD_START) {
+    window = 4 * INT_CYCLE;
+    max_cycles = 800000;
+  }
+  flk_link_init(seed, min_delay, max_delay, verbosity);
+  flk_set_window(window);
+  printf("test %s, seed %d, %s integrity\n", test, seed, high_integrity ? "high" : "standard");
+  if (test_kind < 0) {
+    snprintf(verdict, sizeof verdict, "TEST FAIL unknown test %s", test);
+    finished = 1;
+    return;
+  }
+  for (n = 0; n < NODES; n++) {
+    int p;
+    core[n].hold_reset = 1;
+    core[n].in_reset = 1;
+    core[n].first_valid = -1;
+    for (p = 0; p < (n < SM1 ? 4 : 2); p++)
+      printf("link %s port %d delay %d ns\n", names[n], p, flk_link_delay_ns(n, p));
+  }
+
+  // power-up
+  if (test_kind == T_STAGGERED) {
+    for (n = CM1; n <= SM1; n++) at(8, A_RELEASE, n, 1, 0);
+    for (n = SM2; n <= SM4; n++) at(8 + us(150 + 10 * (n - SM2)), A_RELEASE, n, 1, 0);
+  } else {
+    for (n = 0; n < NODES; n++) at(8, A_RELEASE, n, 0, 0);
+    at(16, A_ENABLE_ALL, 0, 0, 0);
+  }
+}
+
+void flk_sample(int n, long long time_ns, int valid) {
+  core[n].time = time_ns;
+  core[n].valid = valid;
+}
+
+static void start_final(long long cycle) {
+  int n, p, r;
+  static const int reasons[3] = {6, 15, 16};  // PCF_SOURCE, PCF_INVALID, PCF_TC
+  final_pending = 0;
+  for (n = 0; n < NODES; n++) {
+    if (core[n].in_reset) continue;
+    core[n].polling = 0;
+    rd(n, REG_CLIQUE_COUNT, TAG_CLIQUE, 0);
+    rd(n, REG_LOSS_COUNT, TAG_LOSS, 0);
+    final_pending += 2;
+    for (p = 0; p < (n < SM1 ? 4 : 2); p++)
+      for (r = 0; r < 3; r++) {
+        rd(n, REG_DROP_BASE + 128 * p + 4 * reasons[r], TAG_DROP, (p << 8) | reasons[r]);
+        final_pending++;
+      }
+  }
+  (void)cycle;
+}
+
+int flk_tick(long long cycle) {
+  long long times[NODES];
+  int valid[NODES];
+  int n, i;
+  if (finished) return 1;
+
+  for (n = 0; n < NODES; n++) {
+    core_t *c = &core[n];
+    if (c->valid != c->was_valid) {
+      printf("%.1f us %s o_sync_valid %d\n", cycle * FLK_CYCLE_NS / 1000, names[n], c->valid);
+      if (c->valid && c->first_valid < 0) c->first_valid = cycle;
+      c->was_valid = c->valid;
+    }
+  }
+
+  for (i = 0; i < MAX_ACTIONS; i++)
+    if (actions[i].used && actions[i].at <= cycle) {
+      action_t copy = actions[i];
+      actions[i].used = 0;
+      if (!run_action(&copy, cycle)) {
+        actions[i] = copy;
+        actions[i].used = 1;
+      }
+    }
+
+  if (cycle % CHECK_CYCLES == 0) {
+    int over;
+    for (n = 0; n < NODES; n++) {
+      times[n] = core[n].time;
+      valid[n] = core[n].valid;
+      if (core[n].polling && !core[n].in_reset && !core[n].count && !core[n].busy &&
+          cycle >= core[n].next_poll) {
+        rd(n, REG_STATUS, TAG_STATUS, 0);
+        rd(n, REG_LAST_CORR, TAG_CORR, 0);
+        rd(n, REG_MEMB_COUNTS, TAG_COUNTS, 0);
+        core[n].next_poll = cycle + POLL_CYCLES;
+      }
+    }
+    over = flk_check(cycle, times, valid);
+    if (sync_seen < 0 && flk_sync_cycle() >= 0) {
+      sync_seen = flk_sync_cycle();
+      on_sync(sync_seen);
+    }
+    if (over && final_at < 0) final_at = cycle + us(60);
+  }
+
+  if (final_at >= 0 && cycle >= final_at && final_pending < 0) start_final(cycle);
+  if (final_pending == 0) finished = 1;
+  if (cycle >= max_cycles) {
+    flk_fail("watchdog");
+    snprintf(verdict, sizeof verdict, "TEST FAIL watchdog");
+    flk_report(cycle);
+    return 1;
+  }
+  if (!finished) return 0;
+
+  for (n = 0; n < NODES; n++)
+    printf("%s first o_sync_valid at %.1f us\n", names[n],
+           core[n].first_valid < 0 ? -1.0 : core[n].first_valid * FLK_CYCLE_NS / 1000);
+  if (flk_report(cycle) == 0)
+    snprintf(verdict, sizeof verdict, "TEST PASS");
+  else
+    snprintf(verdict, sizeof verdict, "TEST FAIL %s", flk_first_failure());
+  return 1;
+}
+
+const char *flk_verdict(void) { return verdict; }
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,95 @@
+// Process slot proof of fl_compress, bound into the compression engine.
+module fl_compress_props
+  import fl_pkg::*;
+(
+  input logic                                  i_clk,
+  input logic                                  i_rst_n,
+  input logic [NUM_PROC-1:0]                   live_r,
+  input logic [NUM_PROC-1:0]                   pend_r,
+  input logic [NUM_PROC-1:0][MEMB_CNT_W-1:0]   cnt_r,
+  input logic [NUM_PROC-1:0][NUM_SM-1:0]       memb_r,
+  input logic [NUM_PROC-1:0][SM_IDX_W-1:0]     opener_r,
+  input logic [NUM_PROC-1:0][4+CYCLE_W+63:0]   key_r,
+  input logic [NUM_PROC-1:0]                   open_sel,
+  input logic [NUM_PROC-1:0]                   drain_sel,
+  input logic [NUM_PROC-1:0]                   join_pt,
+  input logic [2:0]                            stage_rec,
+  input logic [2:0][NUM_SM-1:0]                stage_memb,
+  input logic [2:0][SM_IDX_W-1:0]              stage_bit
+);
+
+  function automatic int unsigned ones(logic [NUM_SM-1:0] bits);
+    int unsigned count;
+    count = 0;
+    for (int i = 0; i < NUM_SM; i++) begin
+      count += int'(bits[i]);
+    end
+    return count;
+  endfunction
+
+  // ONE-EXPRESSION FORM FOR THE PROOF
+  // The unit carries the concurrent form of every check here but the stage
+  // check, under the names given with each.
+`ifdef FORMAL
+  logic init_r = 1'b1;
+
+  always_ff @(posedge i_clk) init_r <= 1'b0;
+
+  always_comb begin
+    if (init_r) assume (!i_rst_n);
+  end
+
+  // a_live_or_pending and a_proc_limit
+  f_live_or_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (live_r & pend_r) == '0);
+  f_proc_limit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ones(NUM_SM'(live_r)) + ones(NUM_SM'(pend_r)) <= NUM_PROC);
+
+  // a_one_drain
+  f_one_drain : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (drain_sel & (drain_sel - 1'b1)) == '0);
+
+  for (genvar s = 0; s < 3; s++) begin : g_stage
+    f_stage_bit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !stage_rec[s] || stage_memb[s] == (NUM_SM'(1) << stage_bit[s]));
+  end
+
+  for (genvar j = 0; j < NUM_PROC; j++) begin : g_slot
+    // a_open_free, a_join_room, a_count_memb
+    f_open_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !open_sel[j] || (!live_r[j] && !pend_r[j]) || drain_sel[j]);
+    f_join_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !join_pt[j] || cnt_r[j] < MEMB_CNT_W'(NUM_SM));
+    f_count_memb : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !live_r[j] || cnt_r[j] == MEMB_CNT_W'(ones(memb_r[j])));
+
+    // a_opener_unique and a_key_unique
+    for (genvar k = j + 1; k < NUM_PROC; k++) begin : g_pair
+      f_opener_unique : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(live_r[j] && live_r[k]) || opener_r[j] != opener_r[k]);
+      f_key_unique : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(live_r[j] && live_r[k]) || key_r[j] != key_r[k]);
+    end
+  end
+
+  c_four_live : cover property (@(posedge i_clk) disable iff (!i_rst_n) live_r == '1);
+  c_reopen : cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (open_sel & drain_sel) != '0 && pend_r == '0);
+
+  // CONCURRENT FORM FOR SIMULATION
+`else
+  for (genvar s = 0; s < 3; s++) begin : g_stage
+    a_stage_bit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_rec[s] |-> stage_memb[s] == (NUM_SM'(1) << stage_bit[s]))
+    else $error("fl_compress: record in stage %0d without exactly its SM bit", s);
+  end
+`endif
+
+endmodule
+
+bind fl_compress fl_compress_props u_compress_props (
+  .stage_rec ({e2_rec_r, e1_rec_r, e0_rec_r}),
+  .stage_memb({e2_r.memb, e1_r.memb, e0_r.memb}),
+  .stage_bit ({e2_r.bit_index, e1_r.bit_index, e0_r.bit_index}),
+  .*
+);
