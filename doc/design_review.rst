@@ -6,7 +6,9 @@ in it. They worked concrete cases through the plan and reported only faults
 they could show. A second reading of the plan against the requirements added
 the cases marked S. Each row gives the failing case, its severity, the fix
 and the test or run that covers it. A covering test that does not exist yet
-or does not pass is listed in the known-issues list.
+or does not pass is listed in the known-issues list. The cluster tests have
+not yet run to completion, so the rows that name only cluster tests are not
+yet shown by a run.
 
 Plan review
 -----------

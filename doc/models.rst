@@ -39,12 +39,13 @@ Findings:
   then dispatched the second, so an SM waiting on the second round aligned
   on another cycle 0. The specification now lets only a CM in COLD_START
   dispatch a compressed CA and discards CA processes still open when it
-  aligns. Test: ``protocol/cm_two_ca_rounds``.
+  aligns. No directed test exists yet (listed in the known issues).
 * A CM that aligned alone, after both SMs had timed out of CA_WAIT, stayed
   in SYNC with no way back while the SMs could only integrate on its
   compressed INs, which never came. Sync loss resolves it, which needs
   CA_TIMEOUT to be shorter than LOSS_CYCLES integration cycles, now a
-  configuration rule. Test: ``cluster/staggered_power_up``.
+  configuration rule. Test: ``cluster/staggered_power_up``, whose result is
+  not known yet.
 
 Cell ownership
 --------------
@@ -66,7 +67,9 @@ Findings:
 
 * A mid-frame drop and the last release of another frame in the same cycle
   both started the single chain walker. Chains now wait in a walk queue.
-  Test: ``bufmgr/drop_and_release``.
+  The buffer manager queues drops and releases for its walker, which its
+  random tests exercise. No directed test exists yet (listed in the known
+  issues).
 
 It runs in about 15 s and leaves out bank arbitration and data, quotas and
 more than one frame per egress port.

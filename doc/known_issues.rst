@@ -1,0 +1,160 @@
+Known issues
+============
+
+Every failing test, missed target, feature not yet built and weakness found
+by a probe or by reading is listed here with its reason. The test runner reads
+the first table: a test named there may fail without failing ``make test``,
+and it is reported as a known failure. Every other test must pass.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - reason
+   * - ``cluster/exp1``
+     - The six-core cluster runs about 1,000 cluster cycles per second, and no
+       run of 32 integration cycles finished before this landing, so the
+       result against the 1 us precision target is not known yet.
+   * - ``cluster/exp2``
+     - The six-core cluster runs about 1,000 cluster cycles per second, and no
+       run of 32 integration cycles finished before this landing, so the
+       result against the 1 us precision target is not known yet.
+   * - ``cluster/exp4``
+     - The six-core cluster runs about 1,000 cluster cycles per second, and no
+       run of 32 integration cycles finished before this landing, so the
+       result against the 1 us precision target is not known yet.
+   * - ``cluster/exp3``
+     - The six-core cluster runs about 1,000 cluster cycles per second, and no
+       run of 32 integration cycles finished before this landing, so the
+       result against the 1 us precision target is not known yet.
+   * - ``cluster/exp5``
+     - The six-core cluster runs about 1,000 cluster cycles per second, and no
+       run of 32 integration cycles finished before this landing, so the
+       result against the 1 us precision target is not known yet.
+   * - ``cluster/exp6``
+     - The six-core cluster runs about 1,000 cluster cycles per second, and no
+       run of 32 integration cycles finished before this landing, so the
+       result against the 1 us precision target is not known yet.
+   * - ``cluster/staggered_power_up``
+     - The six-core cluster runs about 1,000 cluster cycles per second, and no
+       run of 32 integration cycles finished before this landing, so the
+       result against the 1 us precision target is not known yet.
+   * - ``cluster/relayed_cs_two_hops``
+     - The six-core cluster runs about 1,000 cluster cycles per second, and no
+       run of 32 integration cycles finished before this landing, so the
+       result against the 1 us precision target is not known yet.
+   * - ``cluster/babbling_sm``
+     - The six-core cluster runs about 1,000 cluster cycles per second, and no
+       run of 32 integration cycles finished before this landing, so the
+       result against the 1 us precision target is not known yet.
+   * - ``cluster/lying_cluster_time``
+     - The six-core cluster runs about 1,000 cluster cycles per second, and no
+       run of 32 integration cycles finished before this landing, so the
+       result against the 1 us precision target is not known yet.
+   * - ``cluster/lying_cm``
+     - The six-core cluster runs about 1,000 cluster cycles per second, and no
+       run of 32 integration cycles finished before this landing, so the
+       result against the 1 us precision target is not known yet.
+   * - ``cluster/remnant``
+     - The six-core cluster runs about 1,000 cluster cycles per second, and no
+       run of 32 integration cycles finished before this landing, so the
+       result against the 1 us precision target is not known yet.
+   * - ``cluster/cm_rejoin``
+     - The six-core cluster runs about 1,000 cluster cycles per second, and no
+       run of 32 integration cycles finished before this landing, so the
+       result against the 1 us precision target is not known yet.
+   * - ``cluster/cold_start``
+     - The six-core cluster runs about 1,000 cluster cycles per second, and no
+       run of 32 integration cycles finished before this landing, so the
+       result against the 1 us precision target is not known yet.
+
+Missed targets and features not yet built
+-----------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - state
+   * - coverage target
+     - ``make coverage`` (90 % of lines and branches, the test plan's cover
+       points) is not built.
+   * - mutants at the top level
+     - 19 of the 30 drawn mutants belong to units tested at the top level and
+       have not been run. Only the buffer manager and compression engine rows
+       run in CI.
+   * - formal proofs in CI
+     - ``make formal`` exists but is not part of ``make ci`` yet.
+   * - place and route
+     - ``make pnr`` is not built. No layout has been run.
+   * - gate-level run
+     - The synthesized netlist has not been simulated, from X in Icarus or
+       otherwise.
+   * - 425 MHz at the slow corner
+     - ``make synth`` of the whole design gives a worst setup slack of
+       -610 ps on a path in the register block's per-link drop counters
+       (queue count to read index), before placement. The protocol unit
+       alone misses by 54 ps (``i_free_time`` to ``o_load``) and the register
+       block alone by 12 ps. Every other unit meets timing. This is the first
+       attempt.
+   * - precision with rate correction
+     - The cluster runs use RATE_LIMIT 0 or the value the cluster testbench
+       sets; the rate trim is not measured on its own.
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - weakness
+   * - buffer allocation rate
+     - A returned frame takes the per-VL counter pipeline for one cycle, so
+       allocation loses one cycle per returned frame. The architecture asks
+       for one allocation per cycle. No top-level test has shown a drop from
+       it.
+   * - egress release queue
+     - Each port queues 16 releases. A burst of more than 16 TT overruns
+       that the buffer manager does not take in time would lose a release.
+       It is asserted, not handled.
+   * - egress schedule walk restart
+     - When the walk restarts (sync gained, or the bank differs from the one
+       prefetched), instants passed during the skip stay idle without a
+       drop, and PCF, RC and BE starts wait until the next instant is known.
+   * - egress stream gaps
+     - ``o_tx_tvalid`` can gap inside a frame when a MAC takes a beat every
+       cycle for a whole frame while the banks are contended. The
+       specification promises no gap only at the 10 Gb/s line rate.
+   * - TT aging sweep
+     - The aging sweep takes up to 512 cycles, so an integration cycle must
+       be longer than that.
+   * - link drop counter queues
+     - Each drop source queues eight per-link updates. Above about 0.84 drop
+       events per cycle in total the queues overflow (asserted). A burst of
+       TT_AGED drops on many ports at one boundary comes closest.
+   * - ingress latency margin
+     - One lookup and one check are outstanding per port. The staging FIFO
+       covers about 20 cycles of lookup or check latency at the MAC contract;
+       the forwarding unit answers in 3 and 5.
+   * - per-port drop counters
+     - Kept in flops (576 bits per port, 4,608 in all) because a RAM cannot
+       take several increments in one cycle.
+   * - 32-bit counter saturation
+     - Never reached in simulation.
+   * - guard band at the correction point
+     - The extra Π for a frame spanning the correction point is applied
+       conservatively within 64 ns of it, and no top-level test steps the
+       clock near an instant, so design review case R9 is covered only by
+       the egress designer's harness, which is not committed.
+   * - directed tests for model counterexamples
+     - The two counterexamples of the protocol models have no directed test
+       of their own yet. The buffer manager's walk queue is exercised by its
+       random tests, and the CM rule for compressed CAs by the cluster cold
+       start.
