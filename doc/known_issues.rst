@@ -153,8 +153,18 @@ Weaknesses
        conservatively within 64 ns of it, and no top-level test steps the
        clock near an instant, so design review case R9 is covered only by
        the egress designer's harness, which is not committed.
-   * - directed tests for model counterexamples
-     - The two counterexamples of the protocol models have no directed test
-       of their own yet. The buffer manager's walk queue is exercised by its
-       random tests, and the CM rule for compressed CAs by the cluster cold
-       start.
+   * - directed test for the cell-ownership counterexample
+     - The buffer manager queues drops and releases for its chain walker,
+       which its random tests exercise, but no directed test drops a frame
+       and releases another's last copy in the same cycle.
+   * - second-reading cases S2, S3 and S4
+     - The rules are in the specification and the RTL, and the protocol unit
+       tests cover sync loss and the CM cold start, but the cluster tests
+       that show the cases (``cluster/remnant``,
+       ``cluster/staggered_power_up``, ``cluster/cm_rejoin``) have not run
+       to completion. No unit test makes a best point below INT_THRESHOLD
+       count towards sync loss, or a CM in COLD_START integrate on INs.
+   * - policer wrap (S5)
+     - The TAT is 64-bit whole ns and cannot wrap in service. No test idles
+       a VL for seconds, because the free-running timer cannot reach seconds
+       in simulation.

@@ -39,7 +39,8 @@ Findings:
   then dispatched the second, so an SM waiting on the second round aligned
   on another cycle 0. The specification now lets only a CM in COLD_START
   dispatch a compressed CA and discards CA processes still open when it
-  aligns. No directed test exists yet (listed in the known issues).
+  aligns. Test: ``protocol/cm_coldstart``, in which a late CA opens a
+  process that closes after the CM has aligned and must not be dispatched.
 * A CM that aligned alone, after both SMs had timed out of CA_WAIT, stayed
   in SYNC with no way back while the SMs could only integrate on its
   compressed INs, which never came. Sync loss resolves it, which needs
