@@ -84,6 +84,7 @@ $(BUILD)/model/%.done: dv/model/murphi/%.m
 
 include dv/mutants/mutants.mk
 include syn/synth.mk
+include dv/formal/formal.mk
 
 clean:
 	rm -rf $(BUILD)

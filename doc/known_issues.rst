@@ -89,7 +89,11 @@ Missed targets and features not yet built
        have not been run. Only the buffer manager and compression engine rows
        run in CI.
    * - formal proofs in CI
-     - ``make formal`` exists but is not part of ``make ci`` yet.
+     - ``make formal`` (nine proofs, 21 tasks, all pass in about 8 minutes)
+       is not part of ``make ci`` yet. The permanence queue is proved at 8 and
+       16 entries, not at its real 32, where induction did not finish in five
+       minutes. The buffer manager's link chain is left out of the ownership
+       proof.
    * - place and route
      - ``make pnr`` is not built. No layout has been run.
    * - gate-level run
@@ -164,6 +168,12 @@ Weaknesses
        ``cluster/staggered_power_up``, ``cluster/cm_rejoin``) have not run
        to completion. No unit test makes a best point below INT_THRESHOLD
        count towards sync loss, or a CM in COLD_START integrate on INs.
+   * - permanence queue with two markers
+     - A bounded proof at 8 entries found that a record offered while two
+       release markers are queued and the set is full is counted but not
+       stored, so the queue's count leaks. It needs a stalled release or a
+       marker keyed far ahead, which no test has shown. A marker should be
+       accepted only while none is queued. Not fixed.
    * - policer wrap (S5)
      - The TAT is 64-bit whole ns and cannot wrap in service. No test idles
        a VL for seconds, because the free-running timer cannot reach seconds

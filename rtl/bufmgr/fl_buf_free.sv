@@ -140,9 +140,15 @@ module fl_buf_free
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_head_valid)
   else $error("fl_buf_free: pop while empty");
 
+  // The head can lag the count by one RAM read after a push and pop in one cycle.
   a_head_when_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_head_valid == (count_r != '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (count_r != '0) |-> (o_head_valid || inflight_r))
   else $error("fl_buf_free: free cells not at the head");
+
+  a_head_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_head_valid |-> (count_r != '0))
+  else $error("fl_buf_free: head without a free cell");
 
   a_count_parts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
