@@ -124,6 +124,14 @@ Both Murphi models finish with no error: the cold-start model in about 45 s
 and the cell-ownership model in about 15 s. What they check and leave out is
 in [doc/models.rst](doc/models.rst).
 
+### Formal proofs (`make formal`)
+
+Nine SymbiYosys proofs, 21 tasks, all pass in about 8 minutes: FIFO order and
+no loss, arbiter progress, free-list and reference-count ownership in the
+buffer manager, compression process bounds and the FTA bound, permanence
+release order and occupancy (at 8 and 16 entries), and the register block's
+table handshake. Each property also runs as concurrent SVA in Verilator.
+
 ### Mutants (`make mutants`)
 
 30 one-line faults are drawn in `dv/mutants/mutants.tsv`. The 11 in units
