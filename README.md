@@ -100,7 +100,7 @@ Both are listed as known issues. No layout has been run.
 | unit: buffer manager | 9 | all pass |
 | unit: compression engine | 12 | all pass |
 | unit: protocol state machine | 13 | all pass |
-| top level | 30 | TOP_RESULT |
+| top level | 30 | all pass |
 | cluster (six cores) | 14 | not run to completion, see the known issues |
 
 Other figures from the top-level tests:
