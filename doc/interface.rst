@@ -423,7 +423,15 @@ asynchronous membership. At the correction point:
 * the asynchronous membership is then cleared.
 
 The correction point of the cycle in which a node integrates or aligns is
-not evaluated.
+not evaluated. Because a point is known only once its record is released,
+the step of an SM or SC lands up to 320 ns after the correction point (the
+256 ns release lag and the pipeline), and that of a CM up to 64 ns after it.
+
+An SM does not send its IN when the dispatch point passed more than 256 ns
+before the engine could act on it (for example after a load). A forward
+clock fault larger than Π moves the node's IN past the correction point, so
+a high-integrity node may need two correction points to recover from it. A
+CM holds at most eight compressed PCFs waiting for their compression point.
 
 States
 ~~~~~~
@@ -667,11 +675,11 @@ Configuration rules
 
 Software must keep these, and the behaviour is undefined otherwise:
 
-* ``TS + Π < CYCLE_LEN`` and ``DISPATCH > Π`` at every role;
+* ``TS + Π + 320 ns < CYCLE_LEN`` and ``DISPATCH > Π`` at every role;
 * Dmax covers the largest link delay, plus residence, plus at a standard CM
   the hold until the correction point;
 * ``(f+1) x P < 2^24`` ns and Tco at least 512 ns;
-* TT instants keep out of ``[correction point, correction point + Π]`` and
+* TT instants keep out of ``[correction point, correction point + Π + 320 ns]`` and
   lie at least 64 cycles plus the frame's receive time after the slot's
   receive-window close;
 * every PCF VL has class RC and its own policer;

@@ -16,9 +16,10 @@ Failing tests
    * - test
      - reason
    * - ``cluster/exp1``
-     - The six-core cluster runs about 1,000 cluster cycles per second, and no
-       run of 32 integration cycles finished before this landing, so the
-       result against the 1 us precision target is not known yet.
+     - In the one run that finished, an ``o_sync_time`` check missed by
+       25 ns against the testbench's 24 ns tolerance, far from any step,
+       while all 576 dispatch times and 192 steps matched the model. The
+       cause (drift modelling or the clock output) is not found.
    * - ``cluster/exp2``
      - The six-core cluster runs about 1,000 cluster cycles per second, and no
        run of 32 integration cycles finished before this landing, so the
@@ -168,6 +169,15 @@ Weaknesses
        ``cluster/staggered_power_up``, ``cluster/cm_rejoin``) have not run
        to completion. No unit test makes a best point below INT_THRESHOLD
        count towards sync loss, or a CM in COLD_START integrate on INs.
+   * - guard band span after the correction point
+     - The step lands up to 320 ns after the correction point, but the
+       egress guard band adds Π only within 64 ns of it. Schedules that keep
+       instants out of the 320 ns after the correction point, as the
+       configuration rules now require, are safe. The guard should cover the
+       same span.
+   * - protocol timing
+     - The order matrix of the permanence queue makes 33 compares of 49 bits
+       in one cycle. Synthesis of the unit misses 425 MHz by 54 ps.
    * - permanence queue with two markers
      - A bounded proof at 8 entries found that a record offered while two
        release markers are queued and the set is full is counted but not
