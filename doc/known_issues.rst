@@ -103,10 +103,17 @@ Missed targets and features not yet built
    * - 425 MHz at the slow corner
      - ``make synth`` of the whole design gives a worst setup slack of
        -610 ps on a path in the register block's per-link drop counters
-       (queue count to read index), before placement. The protocol unit
-       alone misses by 54 ps (``i_free_time`` to ``o_load``) and the register
+       (queue count to read index), before placement. The register block's arbiter drives the read address
+       of 32 macros in one cycle and needs a registered grant. The protocol
+       unit alone misses by 54 ps (``i_free_time`` to ``o_load``, a
+       port-to-port path that passes in the whole design) and the register
        block alone by 12 ps. Every other unit meets timing. This is the first
-       attempt.
+       attempt. The whole-design run takes about 85 minutes.
+   * - compression sorter arrays
+     - The sorter's unpacked pipeline arrays are seen by the flow as a
+       16,384-bit memory, so synthesis runs with ``--no-implicit-memories``,
+       which also switches off the flow's check for large unmapped arrays.
+       Packed arrays would let the option go.
    * - precision with rate correction
      - The cluster runs use RATE_LIMIT 0 or the value the cluster testbench
        sets; the rate trim is not measured on its own.

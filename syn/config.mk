@@ -41,7 +41,7 @@ export SDC_FILE           = $(SYN_DIR)/constraint.sdc
 # MACROS
 # The set the RAM wrappers in rtl/common can instantiate.
 RAM_MACROS = fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_2048x39 \
-             fakeram7_256x32 fakeregfile_128x64
+             fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64
 
 export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)

@@ -21,5 +21,10 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
 
 # EXCEPTIONS
-# None. Reset is synchronous, so i_rst_n ends only on flop data pins and is timed like data.
-# There are no recovery or removal checks, and abc buffers the reset tree at synthesis.
+# Paths from i_rst_n are not timed before placement. Reset is synchronous and ends only on
+# data pins, but in the hierarchical netlist the top-level reset net drives every unit
+# unbuffered (about 600 pins), so its delay there is meaningless. Runs that place the design
+# set FL_TIME_RESET=1 so the buffered reset tree is timed.
+if {![info exists ::env(FL_TIME_RESET)] || $::env(FL_TIME_RESET) != 1} {
+  set_false_path -from [get_ports i_rst_n]
+}

@@ -1,16 +1,16 @@
 // Two-port RAM wrapper, one write and one registered read port.
 module fl_ram_1r1w #(
-  parameter int DEPTH = 512,
-  parameter int WIDTH = 32,
-  localparam int AW = $clog2(DEPTH)
+    parameter int DEPTH = 512,
+    parameter int WIDTH = 32,
+    localparam int AW = $clog2(DEPTH)
 ) (
-  input  logic             i_clk,
-  input  logic             i_wr_en,
-  input  logic [AW-1:0]    i_wr_addr,
-  input  logic [WIDTH-1:0] i_wr_data,
-  input  logic             i_rd_en,
-  input  logic [AW-1:0]    i_rd_addr,
-  output logic [WIDTH-1:0] o_rd_data
+    input  logic             i_clk,
+    input  logic             i_wr_en,
+    input  logic [   AW-1:0] i_wr_addr,
+    input  logic [WIDTH-1:0] i_wr_data,
+    input  logic             i_rd_en,
+    input  logic [   AW-1:0] i_rd_addr,
+    output logic [WIDTH-1:0] o_rd_data
 );
 
 `ifdef FL_ASAP7_MACROS
@@ -22,19 +22,25 @@ module fl_ram_1r1w #(
   if (USE_MACRO) begin : g_macro
     // MACRO TILING
     localparam int MACRO_W = 64;
-    localparam int MACRO_D = 128;
-    localparam int MACRO_AW = 7;
+    localparam int MACRO_D = (DEPTH <= 64) ? 64 : 128;
+    localparam int MACRO_AW = $clog2(MACRO_D);
     localparam int ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
     localparam int COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
     localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-    logic [ROWS-1:0][COLS*MACRO_W-1:0] row_rdata;
-    logic [COLS*MACRO_W-1:0]           wdata_wide;
-    logic [ROW_W-1:0]                  wr_row;
-    logic [ROW_W-1:0]                  rd_row;
-    logic [ROW_W-1:0]                  rd_row_r;
+    logic [        ROWS-1:0][COLS*MACRO_W-1:0] row_rdata;
+    logic [COLS*MACRO_W-1:0]                   wdata_wide;
+    logic [       ROW_W-1:0]                   wr_row;
+    logic [       ROW_W-1:0]                   rd_row;
+    logic [       ROW_W-1:0]                   rd_row_r;
 
-    assign wdata_wide = (COLS * MACRO_W)'(i_wr_data);
+    logic [    MACRO_AW-1:0]                   rd_addr_low;
+    logic [    MACRO_AW-1:0]                   wr_addr_low;
+
+    // Arrays shallower than the macro use its low addresses only.
+    assign rd_addr_low = MACRO_AW'(i_rd_addr);
+    assign wr_addr_low = MACRO_AW'(i_wr_addr);
+    assign wdata_wide  = (COLS * MACRO_W)'(i_wr_data);
     if (ROWS > 1) begin : g_row_sel
       assign wr_row = i_wr_addr[AW-1:MACRO_AW];
       assign rd_row = i_rd_addr[AW-1:MACRO_AW];
@@ -53,17 +59,31 @@ module fl_ram_1r1w #(
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar col = 0; col < COLS; col++) begin : g_col
-        fakeregfile_128x64 u_ram (
-          .rclk     (i_clk),
-          .wclk     (i_clk),
-          .ren_in   (i_rd_en && (rd_row == ROW_W'(row))),
-          .wen_in   (i_wr_en && (wr_row == ROW_W'(row))),
-          .raddr_in (i_rd_addr[MACRO_AW-1:0]),
-          .waddr_in (i_wr_addr[MACRO_AW-1:0]),
-          .wdata_in (wdata_wide[col*MACRO_W+:MACRO_W]),
-          .wmask_in ({MACRO_W{1'b1}}),
-          .rdata_out(row_rdata[row][col*MACRO_W+:MACRO_W])
-        );
+        if (MACRO_D == 64) begin : g_64x64
+          fakeregfile_64x64 u_ram (
+              .rclk     (i_clk),
+              .wclk     (i_clk),
+              .ren_in   (i_rd_en && (rd_row == ROW_W'(row))),
+              .wen_in   (i_wr_en && (wr_row == ROW_W'(row))),
+              .raddr_in (rd_addr_low),
+              .waddr_in (wr_addr_low),
+              .wdata_in (wdata_wide[col*MACRO_W+:MACRO_W]),
+              .wmask_in ({MACRO_W{1'b1}}),
+              .rdata_out(row_rdata[row][col*MACRO_W+:MACRO_W])
+          );
+        end else begin : g_128x64
+          fakeregfile_128x64 u_ram (
+              .rclk     (i_clk),
+              .wclk     (i_clk),
+              .ren_in   (i_rd_en && (rd_row == ROW_W'(row))),
+              .wen_in   (i_wr_en && (wr_row == ROW_W'(row))),
+              .raddr_in (rd_addr_low),
+              .waddr_in (wr_addr_low),
+              .wdata_in (wdata_wide[col*MACRO_W+:MACRO_W]),
+              .wmask_in ({MACRO_W{1'b1}}),
+              .rdata_out(row_rdata[row][col*MACRO_W+:MACRO_W])
+          );
+        end
       end
     end
   end else begin : g_array

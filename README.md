@@ -73,8 +73,12 @@ in [doc/known_issues.rst](doc/known_issues.rst).
 
 ### Synthesis (`make synth`, ASAP7, slow corner WC, 425 MHz)
 
-Post-synthesis static timing before placement, data pins only, with the RAM
-arrays mapped to the PDK's fakeram and fakeregfile macros. Unit runs take
+Post-synthesis static timing before placement at WC with an ideal clock and
+no wire parasitics, with the RAM arrays mapped to the PDK's fakeram and
+fakeregfile macros. Paths from `i_rst_n` are not timed before placement,
+because the top-level reset net is unbuffered there (set `FL_TIME_RESET=1`
+to time them). Hold is met at BC (worst +7 ps). The whole design keeps its
+hierarchy and took about 85 minutes to synthesize. Unit runs take
 their unit alone (`make synth-unit UNIT=<name>`); the ingress row is one port.
 
 | design | cells | macros | area (um2) | worst setup slack (ps) | worst path |
@@ -89,8 +93,13 @@ their unit alone (`make synth-unit UNIT=<name>`); the ingress row is one port.
 | fl_regs | 70,420 | 32 | 18,312 | -12 | link-drop arbiter to the read index |
 | fl_tte | 893,622 | 254 | 258,008 | -610 | link-drop queue count to the read index |
 
-The whole design misses 425 MHz at the slow corner by 610 ps on one path in
-the register block's per-link drop counters, and the protocol unit by 54 ps.
+The whole design misses 425 MHz at the slow corner by 610 ps: all 36
+failing endpoints are on one path in the register block's per-link drop
+counters, where the arbiter drives the read address of 32 macros in one
+cycle. The protocol unit alone misses by 54 ps on a port-to-port path that
+passes inside the whole design. The ingress and whole-design runs predate a
+fix to the RAM wrapper for arrays shallower than 128 words, and used an
+option that tied the extra address bit to zero.
 Both are listed as known issues. No layout has been run.
 
 ### Tests (`make test`)
