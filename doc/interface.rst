@@ -287,6 +287,11 @@ Schedules must keep every instant out of the interval from the correction
 point to the correction point plus Π, because a forward clock step of up to
 Π may happen there.
 
+The guard band allows only for the engine's own corrections. In the
+standalone role, and in any state without a correction point, no Π is
+added. A software step through SW_STEP applies as soon as it is written, so
+software must keep it clear of TT instants and of frames on the wire.
+
 Transparent clock
 ~~~~~~~~~~~~~~~~~
 

@@ -15,6 +15,19 @@ Failing tests
 
    * - test
      - reason
+   * - ``top/guard_correction``
+     - Frames whose wire time spans the step after the correction point do
+       not leave Π more before the next instant, so a TT frame behind one
+       is late or lost (design review case R9). The egress guard band adds
+       Π only within 64 ns of the correction point.
+   * - ``top/walk_restart``
+     - A TT frame held for an instant that passes while the node is not
+       synchronized is sent at the slot's instant in a later cluster cycle
+       instead of being dropped as TT_LATE.
+   * - ``top/link_drop_burst``
+     - TT aging drops on all eight ports at one boundary on top of ingress
+       drops at line rate overflow a per-link drop counter queue, and the
+       assertion stops the run.
    * - ``cluster/exp1``
      - In the one run that finished, an ``o_sync_time`` check missed by
        25 ns against the testbench's 24 ns tolerance, far from any step,

@@ -179,6 +179,7 @@ static struct {
   long long swap_due;
   uint32_t irq;
   long long step_ns;
+  long long unsync_from;  /* synchronized ns at which the clock last lost sync */
   /* free-running timer in 2^-28 ns as base plus cycles x PERIOD */
   unsigned __int128 time_base;
   long long time_base_cycle;
@@ -331,6 +332,24 @@ static long long first_instant(int port, int slot, long long t) {
   long long at = bank_instant(port, S.bank, slot, t);
   if (!S.swap_pending || (at >= 0 && at < S.swap_due)) return at;
   return bank_instant(port, S.bank ^ 1, slot, t > S.swap_due - 1 ? t : S.swap_due - 1);
+}
+
+/* A copy whose instant passed while the clock was not synchronized was never served */
+static void skip_instants(long long from, long long to) {
+  int id, q;
+  for (id = 0; id < S.num_frames; id++) {
+    fsm_frame_t *f = &S.frames[id];
+    if (f->reason || f->cls != 0) continue;
+    for (q = 0; q < NP; q++) {
+      if (!(f->dest & f->pending & (1 << q))) continue;
+      if (f->instant[q] <= from || f->instant[q] > to) continue;
+      f->copy_reason[q] = FSM_TT_LATE;
+      count_drop(f->port, FSM_TT_LATE, 1, f->vl_idx);
+      f->dest &= ~(1 << q);
+      if (S.slot_busy[q][f->slot] > to) S.slot_busy[q][f->slot] = to;
+      push_event(to, id, q);
+    }
+  }
 }
 
 static double period_ns(void) { return reg(A_PERIOD) / 268435456.0; }
@@ -490,11 +509,14 @@ int fsm_reg_write(int addr, int data, int strb, long long cycle) {
       uint32_t old = reg(addr);
       for (b = 0; b < 4; b++)
         if (strb & (1 << b)) bytes |= 0xFFu << (8 * b);
+      int was_synced = fsm_sync_valid();
       if (addr == A_PERIOD) {
         S.time_base = time_units(cycle);
         S.time_base_cycle = cycle;
       }
       S.regs[addr >> 2] = ((old & ~bytes) | (d & bytes)) & reg_table[i].mask;
+      if (was_synced && !fsm_sync_valid()) S.unsync_from = fsm_sync_ns(cycle);
+      if (!was_synced && fsm_sync_valid()) skip_instants(S.unsync_from, fsm_sync_ns(cycle));
       return 0;
     }
   }
@@ -866,6 +888,17 @@ void fsm_copy_done(int id, int port, long long cycle) {
   fsm_frame_t *f = frame_at(id);
   fsm_advance(cycle);
   if (f && (f->pending & (1 << port))) copy_gone(f, port);
+}
+
+int fsm_copy_late(int id, int port) {
+  fsm_frame_t *f = frame_at(id);
+  int bit = 1 << (port & 7);
+  if (!f || f->reason || f->cls != 0 || !(f->dest & f->pending & bit)) return 1;
+  f->copy_reason[port & 7] = FSM_TT_LATE;
+  count_drop(f->port, FSM_TT_LATE, 1, f->vl_idx);
+  f->dest &= ~bit;
+  copy_gone(f, port & 7);
+  return 0;
 }
 
 long long fsm_next_instant(int port, long long sync_ns) { return first_instant(port & 7, -1, sync_ns); }

@@ -69,6 +69,7 @@ long long fsm_copy_instant(int id, int port);
 int fsm_check_egress(int id, int port, const unsigned char *data, int len,
                      long long start_cycle);
 void fsm_copy_done(int id, int port, long long cycle);
+int fsm_copy_late(int id, int port);
 long long fsm_next_instant(int port, long long sync_ns);
 const char *fsm_error(void);
 const char *fsm_reason_name(int reason);

@@ -100,6 +100,7 @@ package fl_tb_pkg;
                                                input byte unsigned data[2048], input int len,
                                                input longint start_cycle);
   import "DPI-C" function void fsm_copy_done(input int id, input int port, input longint cycle);
+  import "DPI-C" function int fsm_copy_late(input int id, input int port);
   import "DPI-C" function longint fsm_next_instant(input int port, input longint sync_ns);
   import "DPI-C" function string fsm_error();
   import "DPI-C" function string fsm_reason_name(input int reason);
@@ -251,6 +252,22 @@ package fl_tb_pkg;
     bit          quiet;
     longint      last_activity;
     int          max_backlog;
+    // egress volume, for the throughput figure
+    longint      bytes_out;
+    longint      first_out = -1;
+    longint      last_out;
+    // clock steps, by the cycle at which o_sync_time shows them
+    longint      step_shown[$];
+    longint      step_delta[$];
+    // correction-point guard rule, offsets within the integration cycle
+    bit          span_check;
+    longint      span_lo;
+    longint      span_hi;
+    longint      span_pi;
+    longint      cycle_ns = 20000;
+    longint      span_frames;
+    longint      guard_margin = -1;
+    longint      dropped_copy[int];  // copies the model withdrew after ingress, by tag
 
     function new();
       foreach (ports[i]) ports[i] = new();
@@ -272,6 +289,34 @@ package fl_tb_pkg;
     function void reset();
       foreach (ports[i]) ports[i] = new();
       drop_tag.delete();
+      dropped_copy.delete();
+      step_shown.delete();
+      step_delta.delete();
+    endfunction
+
+    function void log_step(longint shown, longint delta);
+      step_shown.push_back(shown);
+      step_delta.push_back(delta);
+    endfunction
+
+    // Sum of the steps that o_sync_time shows in (from, to]
+    function longint steps_between(longint from, longint to);
+      longint sum = 0;
+      foreach (step_shown[i]) if (step_shown[i] > from && step_shown[i] <= to) sum += step_delta[i];
+      return sum;
+    endfunction
+
+    // Drops copies that the model withdrew after it placed them (TT instants never served)
+    function void refresh();
+      for (int q = 0; q < NUM_PORTS; q++)
+        for (int i = ports[q].pend.size() - 1; i >= 0; i--) begin
+          fl_copy c = ports[q].pend[i];
+          if (fsm_frame_dests(c.id) & (1 << q)) continue;
+          reason_seen[fsm_copy_reason(c.id, q)]++;
+          dropped_copy[c.tag] = fsm_copy_reason(c.id, q);
+          ports[q].by_tag.delete(c.tag);
+          ports[q].pend.delete(i);
+        end
     endfunction
 
     function int pending_copies();
@@ -328,13 +373,19 @@ package fl_tb_pkg;
       int at = -1;
       copies_seen++;
       last_activity = cycle;
+      bytes_out += len;
+      if (first_out < 0) first_out = m.tx_start_cycle;
+      last_out = cycle;
       if (len < 12) begin
         error($sformatf("port %0d sent a %0d-byte frame", port, len));
         return;
       end
       tag = {m.txbuf[8], m.txbuf[9], m.txbuf[10], m.txbuf[11]};
       if (!ps.by_tag.exists(tag)) begin
-        if (drop_tag.exists(tag))
+        if (dropped_copy.exists(tag))
+          error($sformatf("port %0d sent frame tag %0d at %0d ns after its instant was missed (model %s)",
+                          port, tag, m.tx_start_sync, fsm_reason_name(dropped_copy[tag])));
+        else if (drop_tag.exists(tag))
           error($sformatf("port %0d sent frame tag %0d that the model dropped (%s)", port, tag,
                           fsm_reason_name(drop_tag[tag])));
         else
@@ -383,12 +434,35 @@ package fl_tb_pkg;
                           port, c.tag, m.tx_start_sync, c.instant, offset));
       end else if (check_guard) begin
         longint next = fsm_next_instant(port, m.tx_rise_sync);
-        real ends = m.tx_rise_sync + (len + 27) * byte_time_ns;
+        real wire_ns = (len + 27) * byte_time_ns;
+        real ends = m.tx_rise_sync + wire_ns;
+        // a step that lands while the frame is on the wire moves its end against the instant
+        if (step_shown.size() > 0)
+          ends += steps_between(m.tx_rise_cycle, m.tx_rise_cycle + longint'(wire_ns / PERIOD_NS) + 2);
         if (next >= 0 && ends > next + 2.0)
           error($sformatf("port %0d frame tag %0d (%0d bytes) rose at %0d ns and ends at %0.1f ns, after the instant at %0d ns",
                           port, c.tag, len, m.tx_rise_sync, ends, next));
+        if (next >= 0 && (guard_margin < 0 || next - longint'(ends) < guard_margin))
+          guard_margin = next - longint'(ends) < 0 ? 0 : next - longint'(ends);
+        if (span_check && next >= 0 && spans_step(m.tx_rise_sync, m.tx_rise_sync + wire_ns)) begin
+          span_frames++;
+          if (m.tx_rise_sync + wire_ns + span_pi > next + 2.0)
+            error($sformatf("port %0d frame tag %0d (%0d bytes) spans the step span from %0d ns and leaves %0.1f ns before the instant at %0d ns, less than PI %0d ns",
+                            port, c.tag, len, m.tx_rise_sync, next - m.tx_rise_sync - wire_ns, next,
+                            span_pi));
+        end
       end
       fsm_copy_done(c.id, port, m.tx_last_cycle);
+    endfunction
+
+    function bit spans_step(longint from, real to);
+      longint base = (from / cycle_ns) * cycle_ns;
+      for (int k = 0; k < 2; k++) begin
+        longint lo = base + k * cycle_ns + span_lo;
+        longint hi = base + k * cycle_ns + span_hi;
+        if (from <= hi && to >= lo) return 1;
+      end
+      return 0;
     endfunction
 
     // Two BE queues that stay backlogged get served bytes within the bound of each other
@@ -957,6 +1031,7 @@ package fl_tb_pkg;
       int want;
       apb.access(1, addr, data, strb, rdata, err);
       want = fsm_reg_write(addr, data, int'(strb), core.cycle);
+      if (addr == fl_pkg::REG_SW_STEP && !want) sb.log_step(core.cycle + 4, longint'(data));
       last_cfg_cycle = core.cycle;
       if (addr == fl_pkg::REG_TT_START_WIN && !want) sb.start_win = data & 'hFF;
       if (apb.last_waits > apb.max_wait) error($sformatf("APB write 0x%05h never completed", addr));
@@ -1125,6 +1200,25 @@ package fl_tb_pkg;
                  sb.tt_worst_model_ns / PERIOD_NS);
       end
       if (sb.drr_checks) $display("DRR pair checks %0d", sb.drr_checks);
+      result_line();
+    endfunction
+
+    // One line of measured figures per test
+    function void result_line();
+      string s = $sformatf("RESULT %s: copies %0d", name, sb.copies_seen);
+      longint drops = 0;
+      if (sb.tt_seen)
+        s = {s, $sformatf(", TT copies %0d, worst TT start offset %0d cycles (%0d ns)", sb.tt_seen,
+                          int'($ceil(sb.tt_worst_ns / PERIOD_NS)), sb.tt_worst_ns)};
+      if (sb.last_out > sb.first_out && sb.first_out >= 0)
+        s = {s, $sformatf(", egress %0.2f Gb/s over %0.1f us", sb.bytes_out * 8.0 /
+                          ((sb.last_out - sb.first_out) * PERIOD_NS), (sb.last_out - sb.first_out) *
+                          PERIOD_NS / 1000.0)};
+      if (sb.guard_margin >= 0) s = {s, $sformatf(", least guard margin %0d ns", sb.guard_margin)};
+      if (sb.span_check) s = {s, $sformatf(", %0d frames spanned the step span", sb.span_frames)};
+      for (int r = 1; r < 32; r++) drops += sb.reason_seen[r];
+      s = {s, $sformatf(", drops predicted %0d", drops)};
+      $display("%s", s);
     endfunction
 
     function void verdict();

@@ -1,0 +1,482 @@
+package fl_tb_tests_stress_pkg;
+  import fl_tb_pkg::*;
+  import fl_tb_tests_pkg::*;
+  import fl_tb_tests_iso_pkg::*;
+
+  class fl_tests_stress extends fl_tests_iso;
+    fl_frame either[$];  // TT frames whose copies may start in their window or be dropped as TT_LATE
+
+    function new(virtual fl_core_if core, virtual fl_apb_if apbif);
+      super.new(core, apbif);
+    endfunction
+
+    task automatic run(string test);
+      case (base_name(test))
+        "guard_correction": guard_correction();
+        "release_burst": release_burst();
+        "walk_restart": walk_restart();
+        "link_drop_burst": link_drop_burst();
+        "swap_wire": swap_wire();
+        "reset_mid_sync": reset_mid_sync();
+        default: super.run(test);
+      endcase
+    endtask
+
+    // HELPERS
+    // Starts the write so that the step lands at the given synchronized time
+    task automatic step_at(longint ns, int delta);
+      wait_until(cycle_at(ns) - 4);
+      reg_write(fl_pkg::REG_SW_STEP, delta);
+    endtask
+
+    task automatic sync_switch(longint ns, bit on);
+      wait_until(cycle_at(ns) - 3);
+      reg_write(fl_pkg::REG_CTRL, on ? 32'h113 : 32'h013);
+      sb.refresh();
+    endtask
+
+    function fl_frame either_frame(int port, int vl_id, longint ns);
+      fl_frame f = frame(port, vl_id, $urandom_range(800, 60), cycle_at(ns));
+      either.push_back(f);
+      return f;
+    endfunction
+
+    // Copies still waiting after their start window are taken as TT_LATE drops, which the
+    // counters must then show. A copy sent later than its window fails in the scoreboard.
+    function void settle_either(output int sent, output int dropped);
+      sent = 0;
+      dropped = 0;
+      foreach (either[i]) begin
+        fl_frame f = either[i];
+        if (f.id < 0) begin
+          error($sformatf("TT frame tag %0d never reached the core", f.tag));
+          continue;
+        end
+        for (int q = 0; q < NUM_PORTS; q++) begin
+          fl_port_sb ps = sb.ports[q];
+          fl_copy c;
+          if (!ps.by_tag.exists(f.tag)) begin
+            if (fsm_frame_dests(f.id) & (1 << q)) sent++;
+            continue;
+          end
+          c = ps.by_tag[f.tag];
+          void'(fsm_copy_late(c.id, q));
+          sb.dropped_copy[c.tag] = 14;
+          sb.reason_seen[14]++;
+          ps.by_tag.delete(c.tag);
+          foreach (ps.pend[j])
+            if (ps.pend[j] == c) begin
+              ps.pend.delete(j);
+              break;
+            end
+          dropped++;
+        end
+      end
+    endfunction
+
+    // GUARD_CORRECTION
+    // DMAX is cut to 100 ns so that the step span after the correction point nearly matches
+    // for the SM and CM forms of TS. Steps land only where the two spans overlap, and the
+    // instants sit at the first offset the configuration rules allow after either span.
+    task automatic guard_correction();
+      longint cluster = 40000;
+      longint k;
+      longint cp_sm;
+      longint cp_cm;
+      longint instant;
+      longint span_lo;
+      longint span_hi;
+      int pi = 500;
+      int copies;
+      int steps;
+      int conforming[$];
+      int dmax = 100;
+      void'($value$plusargs("dmax=%d", dmax));
+      start(1);
+      reg_write(fl_pkg::REG_DMAX, dmax);
+
+      // correction points, F = 1, and the SM span alone when the two do not overlap
+      cp_sm = 1000 + 2 * dmax + 2 * 500 + 1000 + pi;
+      cp_cm = 1000 + dmax + 2 * 500 + 1000 + pi;
+      span_lo = cp_sm;
+      span_hi = cp_cm + 320 >= cp_sm + 40 ? cp_cm + 320 : cp_sm + 320;
+      instant = cp_sm + pi + 320 + 1;
+      sb.span_check = 1;
+      sb.span_lo = span_lo;
+      sb.span_hi = span_hi;
+      sb.span_pi = pi;
+      sb.cycle_ns = 20000;
+
+      for (int p = 0; p < 7; p++) begin
+        vl_set('hF00 + p, BE, p, 1 << ((p + 1) % 8));
+        vl_set('hF10 + p, RC, p, 1 << ((p + 2) % 8), 3, 0, 'h60 + p);
+        pol_set(1, 'h60 + p, 6000, 0);
+      end
+      vl_set('hF20, TT, 7, 'hFF, 0, 1);
+      vl_set('hF21, TT, 0, 'hF0, 0, 2);
+      vl_set('hF22, TT, 4, 'h0F, 0, 3);
+      vl_set('hF30, RC, 7, 'hFE, 0, 0, 'h70);
+      vl_set('hF31, RC, 1, 'h0C, 1, 0, 'h71);
+      vl_set('hF32, RC, 5, 'hC0, 0, 0, 'h72);
+      for (int j = 'h70; j < 'h73; j++) pol_set(1, j, 5000, 1000);
+      slot_set(1, 1, 14000, 16500);
+      slot_set(1, 2, 8500, 11800);
+      slot_set(1, 3, 8500, 11800);
+      for (int q = 0; q < 8; q++) begin
+        int s = q < 4 ? 3 : 2;
+        sched_set(q, 1, 0, 0, int'(instant), 1);
+        sched_set(q, 1, 1, 0, 14000, s);
+        sched_set(q, 1, 2, 1, int'(instant), 1);
+        sched_set(q, 1, 3, 1, 14000, s);
+        port_write(q, 8, 4 << 16);
+      end
+      swap();
+      link_up();
+
+      k = next_cluster(cluster) + 1;
+      for (longint j = k; j < k + 4; j++)
+        for (int c = 0; c < 2; c++) begin
+          longint at = j * cluster + 20000 * c;
+          fl_frame f;
+          plan_frame(frame(7, 'hF20, $urandom_range(600, 60), cycle_at(at + 15000)));
+          timed_frame(frame(0, 'hF21, $urandom_range(600, 60), cycle_at(at + 9600)));
+          timed_frame(frame(4, 'hF22, $urandom_range(600, 60), cycle_at(at + 9600)));
+          copies += 16;
+          for (int h = 0; h < 2; h++) begin
+            f = frame(7, 'hF30, $urandom_range(300, 60), cycle_at(at + 10000 * h + 6000));
+            conforming.push_back(f.tag);
+            plan_frame(f);
+            f = frame(1, 'hF31, $urandom_range(300, 60), cycle_at(at + 10000 * h + 5000));
+            conforming.push_back(f.tag);
+            timed_frame(f);
+            f = frame(5, 'hF32, $urandom_range(300, 60), cycle_at(at + 10000 * h + 7000));
+            conforming.push_back(f.tag);
+            timed_frame(f);
+          end
+        end
+      send_plan();
+      fork
+        feed();
+      join_none
+
+      wait_until(cycle_at(k * cluster - 8000));
+      for (int p = 0; p < 7; p++) begin
+        fl_traffic t = traffic(p, 100000, 100);
+        t.vls = '{'hF00 + p, 'hF10 + p};
+        mac[p].dic = 1;
+      end
+
+      // steps in pairs of opposite sign, the first pair a full PI forward
+      for (int pair = 0; pair < 4; pair++) begin
+        int size = pair == 0 ? pi : $urandom_range(pi, 50);
+        int sign = pair % 2 ? -1 : 1;
+        for (int half = 0; half < 2; half++) begin
+          longint base = (k + pair) * cluster + 20000 * half;
+          longint land = base + span_lo + $urandom_range(int'(span_hi - span_lo) - 20, 20);
+          step_at(land, half ? -sign * size : sign * size);
+          steps++;
+        end
+      end
+
+      wait_until(cycle_at((k + 4) * cluster + 5000));
+      stop_traffic();
+      finish_traffic(40000);
+      expect_count("TT copies", sb.tt_seen, copies);
+      foreach (conforming[i])
+        if (sb.drop_tag.exists(conforming[i]))
+          error($sformatf("conforming RC frame tag %0d dropped (%s)", conforming[i],
+                          fsm_reason_name(sb.drop_tag[conforming[i]])));
+      if (sb.reason_seen[9] < 100)
+        error($sformatf("only %0d RC frames over contract", sb.reason_seen[9]));
+      if (sb.span_frames < 20)
+        error($sformatf("only %0d frames spanned the step span", sb.span_frames));
+      $display("guard_correction: %0d steps up to %0d ns landing in %0d..%0d ns, instants at %0d ns",
+               steps, pi, span_lo, span_hi, instant);
+      tt_start_report();
+    endtask
+
+    // RELEASE_BURST
+    // Four slots of port 7 are taken early in each cycle. Ports 0 to 6 then send twelve
+    // frames each for those slots back to back, so port 7 sees 84 overruns in about 800 ns
+    // while every port carries BE near the line rate.
+    task automatic release_burst();
+      longint cluster = 40000;
+      longint k;
+      int burst = 12;
+      int overruns;
+      int data;
+      start(1);
+      for (int p = 0; p < 7; p++)
+        for (int s = 0; s < 4; s++) vl_set('h900 + 16 * p + s, TT, p, 'h80, 0, 10 + s);
+      for (int p = 0; p < 7; p++) vl_set('h9A0 + p, BE, p, 1 << ((p + 1) % 7));
+      vl_set('h9A7, BE, 7, 'h80);
+      for (int s = 0; s < 4; s++) slot_set(1, 10 + s, 1000, 9000);
+      for (int s = 0; s < 4; s++) sched_set(7, 1, s, 1, 12000 + 300 * s, 10 + s);
+      port_write(7, 8, 4 << 16);
+      swap();
+      link_up();
+
+      k = next_cluster(cluster) + 1;
+      for (longint j = k; j < k + 2; j++) begin
+        longint at = j * cluster;
+        for (int s = 0; s < 4; s++) timed_frame(frame(s, 'h900 + 16 * s + s, 60, cycle_at(at + 1500)));
+        for (int c = 0; c < 2; c++)
+          for (int p = 0; p < 7; p++)
+            for (int i = 0; i < burst; i++) begin
+              fl_frame f = frame(p, 'h900 + 16 * p + (i % 4), 60,
+                                 cycle_at(at + 20000 * c + 4500));
+              timed_frame(f);
+              overruns++;
+            end
+      end
+      fork
+        feed();
+      join_none
+
+      wait_until(cycle_at(k * cluster - 5000));
+      for (int p = 0; p < 8; p++) begin
+        fl_traffic t = traffic(p, 100000, 90);
+        t.vls = '{'h9A0 + p};
+        mac[p].dic = 1;
+      end
+      wait_until(cycle_at((k + 2) * cluster));
+      stop_traffic();
+      finish_traffic(40000);
+      reg_read(fl_pkg::REG_FREE_CELLS, data, 0);
+      expect_count("TT_OVERRUN drops predicted", sb.reason_seen[12], overruns);
+      expect_count("TT copies", sb.tt_seen, 8);
+      $display("release_burst: %0d overruns on port 7 in bursts of %0d, FREE_CELLS %0d after drain",
+               overruns, 7 * burst, data);
+    endtask
+
+    // WALK_RESTART
+    // Clusters of three cycles, with the old bank's instants only in cycle 0, so a swap
+    // requested in cycle 1 finds the walk already prefetched for the next cluster.
+    task automatic walk_restart();
+      longint cluster = 60000;
+      longint k;
+      int sent;
+      int dropped;
+      int outs = 'h3C;
+      start(1, 20000, 3);
+      vl_set('hA50, TT, 1, outs, 0, 20);
+      vl_set('hA51, TT, 6, outs, 0, 21);
+      vl_set('hA52, TT, 1, outs, 0, 22);
+      vl_set('hA53, TT, 6, outs, 0, 23);
+      vl_set('hA60, BE, 0, outs);
+      for (int b = 0; b < 2; b++) begin
+        slot_set(b, 20, 1000, 3000);
+        slot_set(b, 21, 1000, 3000);
+        slot_set(b, 22, 14000, 16000);
+        slot_set(b, 23, 14000, 16000);
+      end
+      for (int q = 2; q < 6; q++) begin
+        sched_set(q, 1, 0, 0, 10000, 20);
+        sched_set(q, 1, 1, 0, 12000, 21);
+        port_write(q, 8, 2 << 16);
+      end
+      swap();
+      link_up();
+      for (int q = 2; q < 6; q++) begin
+        sched_set(q, 0, 0, 0, 0, 22);
+        sched_set(q, 0, 1, 0, 500, 23);
+        sched_set(q, 0, 2, 0, 10000, 20);
+        sched_set(q, 0, 3, 0, 12000, 21);
+        port_write(q, 8, (2 << 16) | 4);
+      end
+      begin
+        fl_traffic t = traffic(0, 100000, 40);
+        t.vls = '{'hA60};
+      end
+
+      k = next_cluster(cluster) + 1;
+      for (longint j = k; j < k + 4; j++) begin
+        if (j == k + 1) plan_frame(either_frame(1, 'hA50, j * cluster + 1500));
+        else plan_frame(frame(1, 'hA50, $urandom_range(800, 60), cycle_at(j * cluster + 1500)));
+        plan_frame(frame(6, 'hA51, $urandom_range(800, 60), cycle_at(j * cluster + 1500)));
+      end
+      plan_frame(either_frame(1, 'hA52, (k + 1) * cluster + 40000 + 14500));
+      plan_frame(either_frame(6, 'hA53, (k + 1) * cluster + 40000 + 14500));
+      send_plan();
+
+      // cluster k: sync lost before both instants and regained after them
+      sync_switch(k * cluster + 6000, 0);
+      sync_switch(k * cluster + 13000, 1);
+      expect_count("TT_LATE copies after the skipped instants", sb.reason_seen[14], 8);
+
+      // cluster k + 1: sync regained 50 ns before the slot-20 instant
+      sync_switch((k + 1) * cluster + 6000, 0);
+      sync_switch((k + 1) * cluster + 9950, 1);
+
+      // swap in cycle 1 to the bank with instants at offsets 0 and 500
+      wait_until(cycle_at((k + 1) * cluster + 20000 + 5000));
+      swap();
+
+      wait_until(cycle_at((k + 2) * cluster + 3000));
+      settle_either(sent, dropped);
+      wait_until(cycle_at((k + 4) * cluster));
+      stop_traffic();
+      finish_traffic(40000);
+      expect_count("TT copies", sb.tt_seen, 40 - 8 - dropped);
+      expect_count("copies at restarted instants", sent + dropped, 12);
+      $display("walk_restart: 8 copies dropped after instants passed unsynchronized; at restarted instants %0d copies started in their window and %0d were dropped",
+               sent, dropped);
+      tt_start_report();
+    endtask
+
+    // LINK_DROP_BURST
+    // 192 TT frames wait in slots that no schedule serves, so 1,536 copies age at one
+    // cluster-cycle boundary while all eight ports drop 60-byte frames at the line rate.
+    task automatic link_drop_burst();
+      longint cluster = 40000;
+      longint k;
+      longint boundary;
+      int frames = 192;
+      start(1);
+      for (int i = 0; i < frames; i++) begin
+        vl_set('h800 + i, TT, i % 8, 'hFF, 0, i);
+        slot_set(1, i, 500, 19500);
+      end
+      for (int p = 0; p < 8; p++) begin
+        vl_set('hB80 + p, BE, (p + 1) % 8, 1 << p);
+        vl_set('hB90 + p, RC, p, 1 << ((p + 3) % 8), p % 4, 0, 'h80 + p);
+        vl_set('hBA0 + p, TT, p, 1 << ((p + 5) % 8), 0, 200 + p);
+        pol_set(1, 'h80 + p, 100000000, 0);
+        slot_set(1, 200 + p, 10000, 10001);
+      end
+      swap();
+      link_up();
+
+      k = next_cluster(cluster);
+      boundary = (k + 2) * cluster;
+      for (int i = 0; i < frames; i++)
+        plan_frame(frame(i % 8, 'h800 + i, $urandom_range(200, 60), cycle_at(k * cluster + 2000)));
+      send_plan();
+
+      wait_until(cycle_at(boundary - 3000));
+      for (int p = 0; p < 8; p++) begin
+        fl_traffic t = traffic(p, 100000, 100, 60, 60);
+        t.vls = '{'hB80 + p, 'hB90 + p, 'hBA0 + p};
+        mac[p].dic = 1;
+      end
+      wait_until(cycle_at(boundary + 5000));
+      stop_traffic();
+      finish_traffic(40000);
+      expect_count("TT_AGED copies predicted", sb.reason_seen[13], 8 * frames);
+      for (int i = 0; i < 4096; i++) reg_check(32'h38000 + 4 * i);
+      $display("link_drop_burst: %0d TT_AGED at %0d ns, %0d WRONG_PORT, %0d RC_CONTRACT, %0d TT_WINDOW",
+               sb.reason_seen[13], boundary, sb.reason_seen[5], sb.reason_seen[9],
+               sb.reason_seen[7]);
+    endtask
+
+    // SWAP_WIRE
+    // A 1514-byte TT frame starts at 38900 ns on ports 2 and 3 and is on the wire at the
+    // swap, while a slot-2 frame waits across it for the new bank's instant at 2000 ns.
+    task automatic swap_wire();
+      longint cluster = 40000;
+      longint k;
+      int copies;
+      start(1);
+      vl_set('hC51, TT, 0, 'h0C, 0, 1);
+      vl_set('hC52, TT, 1, 'h0C, 0, 2);
+      vl_set('hC60, BE, 5, 'h0C);
+      for (int b = 0; b < 2; b++) begin
+        slot_set(b, 1, 1000, 3000);
+        slot_set(b, 2, 10000, 12000);
+      end
+      for (int q = 2; q < 4; q++) begin
+        sched_set(q, 1, 0, 0, 9000, 1);
+        sched_set(q, 1, 1, 1, 18900, 1);
+        port_write(q, 8, 2 << 16);
+      end
+      swap();
+      link_up();
+      for (int q = 2; q < 4; q++) begin
+        sched_set(q, 0, 0, 0, 2000, 2);
+        sched_set(q, 0, 1, 0, 9000, 1);
+        sched_set(q, 0, 2, 1, 18900, 1);
+        port_write(q, 8, (2 << 16) | 3);
+      end
+
+      k = next_cluster(cluster) + 1;
+      plan_frame(frame(0, 'hC51, $urandom_range(600, 60), cycle_at(k * cluster + 1500)));
+      plan_frame(frame(0, 'hC51, 1514, cycle_at(k * cluster + 20000 + 1500)));
+      plan_frame(frame(1, 'hC52, $urandom_range(600, 60), cycle_at(k * cluster + 20000 + 10500)));
+      for (int c = 0; c < 2; c++)
+        plan_frame(frame(0, 'hC51, $urandom_range(1514, 60), cycle_at((k + 1) * cluster + 20000 * c + 1500)));
+      copies = 2 * 5;
+      send_plan();
+      begin
+        fl_traffic t = traffic(5, 100000, 35);
+        t.vls = '{'hC60};
+      end
+      wait_until(cycle_at(k * cluster + 500));
+      swap();
+      wait_until(cycle_at((k + 2) * cluster));
+      stop_traffic();
+      finish_traffic(40000);
+      expect_count("TT copies", sb.tt_seen, copies);
+      tt_start_report();
+    endtask
+
+    // RESET_MID_SYNC
+    // A synchronization client integrates on a compressed IN while RC and BE cross every
+    // port, is reset in mid-frame, and must forward and integrate again. The model has no
+    // view of the client's clock, so the time check is off and sync is read from STATUS.
+    task automatic sync_as_client(int round);
+      int status;
+      bit seen;
+      reg_write(fl_pkg::REG_NODE, 32'h00115A00);
+      reg_write(fl_pkg::REG_PCF_ETYPE, 32'h000088F7);
+      vl_set('h0B00, RC, 0, 'h00, 0, 0, 40, 0, 2);
+      reg_write(fl_pkg::REG_IRQ_STATUS, 32'h3F);
+      reg_write(fl_pkg::REG_CTRL, 32'h111);
+      send(pcf(0, 'h0B00, 'h20, 0, 1, 0));
+      wait_irq(2, 20000, seen);
+      read_raw(fl_pkg::REG_STATUS, status);
+      if (!seen || status[2:0] != 4 || !status[4] || core.s_sync_valid !== 1'b1)
+        error($sformatf("round %0d: no integration (SYNC_GAINED %0b, STATUS 0x%02h, o_sync_valid %0b)",
+                        round, seen, status, core.s_sync_valid));
+      else $display("round %0d: integrated at cycle %0d", round, core.cycle);
+    endtask
+
+    task automatic reset_mid_sync();
+      bit mid_frame;
+      longint copies_before;
+      start(1);
+      time_check = 0;
+      traffic_vls();
+      for (int p = 0; p < 8; p++) begin
+        fl_traffic t = traffic(p, 100000, 30);
+        t.vls = '{'hC00 + p, 'hC10 + p};
+      end
+      link_up();
+      sync_as_client(0);
+
+      // reset while in SYNC, with a frame crossing
+      wait_cycles(2000 + $urandom_range(2000));
+      while (!mid_frame) begin
+        wait_cycles(1);
+        foreach (mac[p]) if (mac[p].rx_valid && !mac[p].rx_flag[2]) mid_frame = 1;
+        foreach (mac[p]) if (mac[p].tx_in_frame) mid_frame = 1;
+      end
+      $display("core reset at cycle %0d in SYNC with %0d copies in flight", core.cycle,
+               sb.pending_copies());
+      reset_core(10);
+      early_config();
+      reg_write(fl_pkg::REG_CTRL, 32'h013);
+      wait_init();
+      traffic_vls();
+      link_up();
+      copies_before = sb.copies_seen;
+      sync_as_client(1);
+      wait_cycles(20000);
+      stop_traffic();
+      finish_traffic(40000);
+      if (sb.copies_seen - copies_before < 50)
+        error($sformatf("only %0d copies after the reset", sb.copies_seen - copies_before));
+    endtask
+
+  endclass
+
+endpackage
