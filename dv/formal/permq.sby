@@ -14,6 +14,8 @@ smtbmc bitwuzla
 
 [script]
 # The queue is proved at PQ_DEPTH 8, with the ordered set of nine entries that follows.
+# At the real depth of 32 the base case passes but the induction step did not finish
+# in 50 minutes, so 32 is not claimed.
 !sed -e 's/PQ_DEPTH = 32;/PQ_DEPTH = 8;/' -e 's/PQ_CNT_W = 6;/PQ_CNT_W = 4;/' fl_pkg.sv > fl_pkg_small.sv
 !grep -q 'PQ_DEPTH = 8;' fl_pkg_small.sv
 !grep -q 'PQ_CNT_W = 4;' fl_pkg_small.sv

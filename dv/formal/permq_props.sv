@@ -19,6 +19,8 @@ module fl_prot_permq_props
   input logic                               o_rel_valid,
   input fl_prot_item_t                      o_rel_item,
   input logic [N-1:0]                       order_valid,
+  input logic [N-1:0]                       order_used,
+  input logic [N-1:0]                       order_late,
   input logic [N-1:0]                       order_before[N],
   input logic [ITEM_W-1:0]                  order_data[N]
 );
@@ -33,6 +35,7 @@ module fl_prot_permq_props
   logic [NUM_PORTS-1:0][7:0]   held_port;
   logic [7:0]                  markers;
   logic                        pairs_ok;
+  logic                        kinds_ok;
 
   function automatic logic [7:0] ones(logic [N:0] bits);
     logic [7:0] count;
@@ -47,8 +50,8 @@ module fl_prot_permq_props
     for (int i = 0; i < N; i++) begin
       fl_prot_item_t item;
       item         = fl_prot_item_t'(order_data[i]);
-      is_record[i] = order_valid[i] && !item.marker;
-      is_marker[i] = order_valid[i] && item.marker;
+      is_record[i] = order_used[i] && !item.marker;
+      is_marker[i] = order_used[i] && item.marker;
       for (int p = 0; p < NUM_PORTS; p++) begin
         on_port[p][i] = is_record[i] && item.port == PORT_W'(p);
       end
@@ -61,6 +64,9 @@ module fl_prot_permq_props
     held    = ones(is_record);
     markers = ones({1'b0, is_marker});
   end
+
+  // The set knows its marker by the late flag it was placed with
+  assign kinds_ok = (is_marker == (order_used & order_late));
 
   // At most one valid entry has no valid entry ahead of it
   always_comb begin
@@ -102,15 +108,17 @@ module fl_prot_permq_props
   end
 
   // ENVIRONMENT
-  // The marker item carries its marker flag, a marker is offered only once the
-  // one before has left the set, and the port limit is set before the engine runs.
-  m_marker : assume property (@(posedge i_clk) !marker_valid || (marker_bit && markers == '0));
+  // The marker item carries its marker flag and the port limit is set before
+  // the engine runs. Markers are offered at any time, the set itself holds
+  // back a second one.
+  m_marker : assume property (@(posedge i_clk) !marker_valid || marker_bit);
   m_limit : assume property (@(posedge i_clk) init_r || port_limit == limit_r);
 
   f_depth : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rec_count_r <= PQ_CNT_W'(PQ_DEPTH) && 8'(rec_count_r) == held);
   f_port_limit : assert property (@(posedge i_clk) disable iff (!i_rst_n) ports_ok);
   f_pairs : assert property (@(posedge i_clk) disable iff (!i_rst_n) pairs_ok);
+  f_kinds : assert property (@(posedge i_clk) disable iff (!i_rst_n) kinds_ok);
   f_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     markers <= 8'd1 && stage_marker == '0 && (!rec_ins || order_ready));
 
@@ -121,7 +129,7 @@ module fl_prot_permq_props
     && port_limit != '0);
 
   // CONCURRENT FORM FOR SIMULATION
-  // a_slot of the unit is the twin of the last term of f_slot.
+  // a_insert of the unit covers the last term of f_slot.
 `else
   a_depth : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rec_count_r <= PQ_CNT_W'(PQ_DEPTH) && 8'(rec_count_r) == held)
@@ -130,6 +138,8 @@ module fl_prot_permq_props
   else $error("fl_prot_permq: port count above its limit or out of step");
   a_pairs : assert property (@(posedge i_clk) disable iff (!i_rst_n) pairs_ok)
   else $error("fl_prot_permq: two entries of the ordered set without an order");
+  a_kinds : assert property (@(posedge i_clk) disable iff (!i_rst_n) kinds_ok)
+  else $error("fl_prot_permq: marker flag and late flag of an entry differ");
   a_markers : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     markers <= 8'd1 && stage_marker == '0)
   else $error("fl_prot_permq: %0d markers in the ordered set", markers);
@@ -144,6 +154,8 @@ bind fl_prot_permq fl_prot_permq_props u_permq_props (
   .stage_marker({p2_valid_r && p2_item_r.marker, p1_valid_r && p1_item_r.marker,
                  p0_valid_r && p0_item_r.marker}),
   .order_valid (u_order.valid_r),
+  .order_used  (u_order.used),
+  .order_late  (u_order.late_r),
   .order_before(u_order.before_r),
   .order_data  (u_order.data_r),
   .*

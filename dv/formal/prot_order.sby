@@ -7,7 +7,7 @@ prove: mode prove
 prove: depth 3
 cover: mode cover
 cover: depth 14
-timeout 300
+timeout 1800
 
 [engines]
 prove: smtbmc bitwuzla

@@ -26,9 +26,11 @@ module fl_prot_order_props
   input logic [N-1:0]     before_r[N],
   input logic [KEY_W-1:0] threshold_r,
   input logic [CW-1:0]    count_r,
-  input logic             mk_seen_r,
-  input logic             mk_behind_r,
-  input logic [KEY_W-1:0] mk_floor_r,
+  input logic             stage_valid_r,
+  input logic [IW-1:0]    stage_slot_r,
+  input logic [KEY_W-1:0] stage_key_r,
+  input logic             stage_late_r,
+  input logic [N-1:0]     used,
   input logic [N-1:0]     pick,
   input logic             take,
   input logic [KEY_W-1:0] pick_key,
@@ -78,7 +80,7 @@ module fl_prot_order_props
   logic [KEY_W-1:0] floor_r;
   logic             last_valid_r;
   logic [KEY_W-1:0] last_key_r;
-  logic [KEY_W-1:0] mk_key_r;
+  logic [KEY_W-1:0] threshold_prev_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -102,7 +104,7 @@ module fl_prot_order_props
     if (o_rel_valid) begin
       last_key_r <= o_rel_key;
     end
-    mk_key_r <= i_mk_key;
+    threshold_prev_r <= threshold_r;
   end
 
   // TRACKED ENTRY
@@ -144,13 +146,16 @@ module fl_prot_order_props
   end
 
   // INVARIANTS
+  // Entries in the placement stage are held but not yet ordered.
   logic [N-1:0] pair_ok;
+  logic [N-1:0] entry_near;
   logic [N-1:0] entry_ok;
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      pair_ok[i]  = 1'b1;
-      entry_ok[i] = 1'b1;
+      pair_ok[i]    = 1'b1;
+      entry_near[i] = 1'b1;
+      entry_ok[i]   = 1'b1;
       if (valid_r[i]) begin
         for (int j = 0; j < N; j++) begin
           if (j != i && valid_r[j]) begin
@@ -162,13 +167,15 @@ module fl_prot_order_props
             end
           end
         end
+      end
+      if (used[i]) begin
         if (!near(key_r[i], threshold_r)) begin
-          entry_ok[i] = 1'b0;
+          entry_near[i] = 1'b0;
         end
         if (floor_valid_r && !key_le(floor_r, key_r[i])) begin
           entry_ok[i] = 1'b0;
         end
-        if (due_r[i] && !key_le(key_r[i], mk_floor_r)) begin
+        if (due_r[i] && !key_le(key_r[i], threshold_prev_r)) begin
           entry_ok[i] = 1'b0;
         end
       end
@@ -186,16 +193,24 @@ module fl_prot_order_props
 
   logic state_ok;
 
-  assign state_ok = (age_r != 2'd2 || threshold_r - mk_floor_r < STEP)
-      && (!floor_valid_r || key_le(floor_r, mk_floor_r))
+  assign state_ok = (age_r != 2'd2 || threshold_r - threshold_prev_r < STEP)
+      && (!floor_valid_r || key_le(floor_r, threshold_prev_r))
       && (!o_rel_valid || (floor_valid_r && o_rel_key == floor_r))
-      && (!last_valid_r || (floor_valid_r && key_le(last_key_r, floor_r)))
-      && (mk_behind_r == (mk_key_r - mk_floor_r >= (KEY_W'(1) << (KEY_W - 1))));
+      && (!last_valid_r || (floor_valid_r && key_le(last_key_r, floor_r)));
+
+  // The staged entry sits in a slot of its own, written already, and is not
+  // below anything that can still be released ahead of it.
+  logic stage_ok;
+
+  assign stage_ok = !stage_valid_r || ((IW + 1)'(stage_slot_r) < (IW + 1)'(N)
+      && !valid_r[stage_slot_r] && key_r[stage_slot_r] == stage_key_r
+      && late_r[stage_slot_r] == stage_late_r
+      && (age_r != 2'd2 || key_le(threshold_prev_r, stage_key_r)));
 
   logic track_ok;
 
   assign track_ok = !tracked_r || ((IW + 1)'(track_slot_r) < (IW + 1)'(N)
-      && valid_r[track_slot_r] && key_r[track_slot_r] == track_key_r
+      && used[track_slot_r] && key_r[track_slot_r] == track_key_r
       && late_r[track_slot_r] == track_late_r && data_r[track_slot_r] == track_data_r);
 
   // ONE-EXPRESSION FORM FOR THE PROOF
@@ -209,35 +224,35 @@ module fl_prot_order_props
   end
 
   // ENVIRONMENT
-  // The threshold never moves back. A record arrives before it is due, a
-  // marker is held until taken, and no entry is left 2^44 behind the threshold.
+  // The threshold never moves back. A record arrives before it is due, and no
+  // entry is left 2^44 behind the threshold.
   m_step : assume property (@(posedge i_clk) init_r || i_threshold - threshold_r < STEP);
   m_record : assume property (@(posedge i_clk)
     !i_ins_valid || (i_ins_key - i_threshold - 1'b1 < STEP));
   m_marker_near : assume property (@(posedge i_clk) !i_mk_valid || near(i_mk_key, i_threshold));
-  m_marker_held : assume property (@(posedge i_clk)
-    !mk_seen_r || !i_mk_valid || i_mk_key == mk_key_r);
-  m_entries_near : assume property (@(posedge i_clk) entry_ok == '1 || !i_rst_n);
+  m_entries_near : assume property (@(posedge i_clk) entry_near == '1 || !i_rst_n);
 
   f_in_order : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(o_rel_valid && last_valid_r) || key_le(last_key_r, o_rel_key));
   f_one_pick : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (pick & (pick - 1'b1)) == '0);
   f_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    count_r == CW'(ones(valid_r)) && count_r <= CW'(N));
+    count_r == CW'(ones(used)) && count_r <= CW'(N));
   f_tracked_kept : assert property (@(posedge i_clk) disable iff (!i_rst_n) track_ok);
   f_tracked_out : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !out_r || (o_rel_valid && o_rel_key == track_key_r && o_rel_data == track_data_r));
   f_pairs : assert property (@(posedge i_clk) disable iff (!i_rst_n) pair_ok == '1);
   f_state : assert property (@(posedge i_clk) disable iff (!i_rst_n) state_ok);
+  f_entries : assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_ok == '1);
+  f_stage : assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_ok);
 
   c_full_release : cover property (@(posedge i_clk) disable iff (!i_rst_n)
     out_r && count_r == CW'(N - 1) && track_late_r);
   c_marker_floor : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    insert && !i_ins_valid && mk_behind_r && count_r != '0);
+    insert && !i_ins_valid && ins_key != i_mk_key && count_r != '0);
 
   // CONCURRENT FORM FOR SIMULATION
-  // a_in_order, a_one_pick and a_count of the unit are the twins of the first three.
+  // a_in_order and a_entries of the unit are the twins of the first three.
 `else
   a_tracked_kept : assert property (@(posedge i_clk) disable iff (!i_rst_n) track_ok)
   else $error("fl_prot_order: tracked entry lost or changed");
@@ -248,6 +263,10 @@ module fl_prot_order_props
   else $error("fl_prot_order: placement relation broken");
   a_state : assert property (@(posedge i_clk) disable iff (!i_rst_n) state_ok)
   else $error("fl_prot_order: floor or threshold history broken");
+  a_entries : assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_ok == '1)
+  else $error("fl_prot_order: entry below the last release or due too early");
+  a_stage : assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_ok)
+  else $error("fl_prot_order: staged entry lost or placed below a due entry");
 `endif
 
 endmodule

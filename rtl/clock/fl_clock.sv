@@ -486,25 +486,19 @@ module fl_clock
     rate_catchup_r |-> !i_step_valid && !i_load_valid)
   else $error("fl_clock: rate catch-up met a step or load");
 
-  a_load_range :
+  a_command_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_load_valid |-> i_load.ctime[CTIME_W-1:FRAC_W] < i_cfg.cycle_len
-                  && {1'b0, i_load.cycle} < i_cfg.cluster_len)
-  else $error("fl_clock: load outside the cycle or cluster");
+    (!i_load_valid || (i_load.ctime[CTIME_W-1:FRAC_W] < i_cfg.cycle_len
+                       && {1'b0, i_load.cycle} < i_cfg.cluster_len))
+    && (!i_step_valid || (i_step[CTIME_W-1] ? -i_step : i_step) < {i_cfg.cycle_len, 16'h0})
+    && (!i_sw_step_valid
+        || 33'(i_sw_step[31] ? -34'(i_sw_step) : 34'(i_sw_step)) < 33'(i_cfg.cycle_len)))
+  else $error("fl_clock: load outside the cycle or cluster, or a step of a cycle length or more");
 
-  a_step_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_step_valid |-> (i_step[CTIME_W-1] ? -i_step : i_step) < {i_cfg.cycle_len, 16'h0})
-  else $error("fl_clock: step of a cycle length or more");
-
-  a_sw_step_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_sw_step_valid |-> 33'(i_sw_step[31] ? -34'(i_sw_step) : 34'(i_sw_step)) < 33'(i_cfg.cycle_len))
-  else $error("fl_clock: software step of a cycle length or more");
-
-  // Once inside the cycle, the cycle time stays there while the length holds still.
-  a_ctime_below_len :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
+  // Once inside the cycle, the cycle time stays there while the length holds
+  // still, and the same goes for the cycle number and the cluster length.
+  a_below_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!($stable(
       i_cfg.cycle_len
   ) && $past(
       $stable(i_cfg.cycle_len)
@@ -514,11 +508,7 @@ module fl_clock
       $stable(i_cfg.cycle_len), 3
   ) && $past(
       o_ctime[CTIME_W-1:FRAC_W] < i_cfg.cycle_len
-  ) |-> o_ctime[CTIME_W-1:FRAC_W] < i_cfg.cycle_len)
-  else $error("fl_clock: cycle time reached the cycle length");
-
-  a_cycle_below_len :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
+  )) || o_ctime[CTIME_W-1:FRAC_W] < i_cfg.cycle_len) && (!($stable(
       i_cfg.cluster_len
   ) && $past(
       $stable(i_cfg.cluster_len)
@@ -528,8 +518,8 @@ module fl_clock
       $stable(i_cfg.cluster_len), 3
   ) && $past(
       {1'b0, o_cycle} < i_cfg.cluster_len
-  ) |-> {1'b0, o_cycle} < i_cfg.cluster_len)
-  else $error("fl_clock: cycle number reached the cluster length");
+  )) || {1'b0, o_cycle} < i_cfg.cluster_len))
+  else $error("fl_clock: cycle time or number reached its length");
 
   a_free_increasing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(

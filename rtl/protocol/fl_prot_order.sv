@@ -30,25 +30,38 @@ module fl_prot_order
   // before_r[i][j] is set when entry j goes ahead of entry i. Both directions
   // are written when an entry is placed, so the relation among valid entries is
   // a total order and the minimum is the one valid entry with no valid entry
-  // ahead of it.
+  // ahead of it. Markers are the entries with late_r set.
   logic [    N-1:0] valid_r;
   logic [    N-1:0] due_r;
   logic [    N-1:0] late_r;
-  logic [KEY_W-1:0] key_r       [N];
-  logic [   DW-1:0] data_r      [N];
-  logic [    N-1:0] before_r    [N];
+  logic [KEY_W-1:0] key_r         [N];
+  logic [   DW-1:0] data_r        [N];
+  logic [    N-1:0] before_r      [N];
   logic [KEY_W-1:0] threshold_r;
   logic [   CW-1:0] count_r;
 
+  // PLACEMENT STAGE
+  // A new entry is written to its slot at once but joins the order one cycle
+  // later, so the 33 key compares start from registers.
+  logic             stage_valid_r;
+  logic [   IW-1:0] stage_slot_r;
+  logic [KEY_W-1:0] stage_key_r;
+  logic             stage_late_r;
+  logic [    N-1:0] stage_mask;
+  logic [    N-1:0] used;
+
+  assign stage_mask = stage_valid_r ? (N'(1) << stage_slot_r) : '0;
+  assign used       = valid_r | stage_mask;
+
   // FREE SLOT
-  logic [   IW-1:0] slot;
-  logic             slot_found;
+  logic [IW-1:0] slot;
+  logic          slot_found;
 
   always_comb begin
     slot       = '0;
     slot_found = 1'b0;
     for (int i = N - 1; i >= 0; i--) begin
-      if (!valid_r[i]) begin
+      if (!used[i]) begin
         slot       = IW'(i);
         slot_found = 1'b1;
       end
@@ -60,45 +73,38 @@ module fl_prot_order
   // MARKER
   // A marker goes behind entries of an equal key. One whose key is already
   // below the due threshold, placed late after a clock step or load, is moved
-  // up to the threshold so that the release order stays monotonic. The check
-  // is registered, so a marker waits at least one cycle before it is placed.
-  logic             mk_seen_r;
-  logic             mk_behind_r;
-  logic [KEY_W-1:0] mk_floor_r;
+  // up to the threshold so that the release order stays monotonic. A second
+  // marker waits until the first has left, because the set has room for one
+  // marker beside a full load of records.
   logic [KEY_W-1:0] mk_gap;
+  logic             mk_behind;
+  logic             mk_held;
   logic             mk_take;
 
   assign mk_gap     = i_mk_key - threshold_r;
-  assign o_mk_ready = !i_ins_valid && slot_found && mk_seen_r;
+  assign mk_behind  = mk_gap[KEY_W-1];
+  assign mk_held    = (used & late_r) != '0;
+  assign o_mk_ready = !i_ins_valid && slot_found && !mk_held;
   assign mk_take    = i_mk_valid && o_mk_ready;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      mk_seen_r <= 1'b0;
-    end else begin
-      mk_seen_r <= i_mk_valid && !mk_take;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    mk_behind_r <= mk_gap[KEY_W-1];
-    mk_floor_r  <= threshold_r;
-  end
-
-  // PLACE OF A NEW ENTRY
+  // NEW ENTRY
+  logic             insert;
   logic             ins_late;
   logic [KEY_W-1:0] ins_key;
   logic [   DW-1:0] ins_data;
-  logic [    N-1:0] ahead;  // entry j goes ahead of the new one
 
+  assign insert   = (i_ins_valid && slot_found) || mk_take;
   assign ins_late = !i_ins_valid;
-  assign ins_key  = i_ins_valid ? i_ins_key : (mk_behind_r ? mk_floor_r : i_mk_key);
+  assign ins_key  = i_ins_valid ? i_ins_key : (mk_behind ? threshold_r : i_mk_key);
   assign ins_data = i_ins_valid ? i_ins_data : i_mk_data;
+
+  // PLACE OF THE STAGED ENTRY
+  logic [N-1:0] ahead;  // entry j goes ahead of the staged one
 
   always_comb begin
     for (int j = 0; j < N; j++) begin
       logic [KEY_W:0] diff;
-      diff     = {ins_key, ins_late} - {key_r[j], late_r[j]};
+      diff     = {stage_key_r, stage_late_r} - {key_r[j], late_r[j]};
       ahead[j] = !diff[KEY_W];
     end
   end
@@ -138,25 +144,19 @@ module fl_prot_order
   end
 
   // CONTROL
-  logic insert;
-
-  assign insert = (i_ins_valid && slot_found) || mk_take;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      valid_r     <= '0;
-      due_r       <= '0;
-      count_r     <= '0;
-      o_rel_valid <= 1'b0;
+      valid_r       <= '0;
+      due_r         <= '0;
+      count_r       <= '0;
+      stage_valid_r <= 1'b0;
+      o_rel_valid   <= 1'b0;
     end else begin
-      due_r <= due_nxt;
-      if (take) begin
-        valid_r <= (valid_r & ~pick) | (insert ? (N'(1) << slot) : '0);
-      end else if (insert) begin
-        valid_r[slot] <= 1'b1;
-      end
-      count_r     <= count_r + CW'(insert) - CW'(take);
-      o_rel_valid <= take;
+      due_r         <= due_nxt;
+      valid_r       <= (valid_r & ~(take ? pick : '0)) | stage_mask;
+      count_r       <= count_r + CW'(insert) - CW'(take);
+      stage_valid_r <= insert;
+      o_rel_valid   <= take;
     end
   end
 
@@ -167,11 +167,16 @@ module fl_prot_order
       key_r[slot]  <= ins_key;
       late_r[slot] <= ins_late;
       data_r[slot] <= ins_data;
+      stage_slot_r <= slot;
+      stage_key_r  <= ins_key;
+      stage_late_r <= ins_late;
+    end
+    if (stage_valid_r) begin
       for (int j = 0; j < N; j++) begin
-        if (IW'(j) == slot) begin
-          before_r[j] <= ahead & ~(N'(1) << slot);
+        if (IW'(j) == stage_slot_r) begin
+          before_r[j] <= ahead & ~stage_mask;
         end else begin
-          before_r[j][slot] <= !ahead[j];
+          before_r[j][stage_slot_r] <= !ahead[j];
         end
       end
     end
@@ -203,14 +208,28 @@ module fl_prot_order
   a_ins_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ins_valid |-> o_ins_ready)
   else $error("fl_prot_order: insert without a free slot");
-  a_one_pick :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick))
-  else $error("fl_prot_order: more than one minimum");
-  a_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r == CW'($countones(
-      valid_r
+  a_entries :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      pick
+  ) && $onehot0(
+      used & late_r
+  ) && count_r == CW'($countones(
+      used
   )) && count_r <= CW'(N))
-  else $error("fl_prot_order: count mismatch");
+  else
+    $error(
+        "fl_prot_order: %0d minima, %0d markers, count %0d for %0d entries",
+        $countones(
+            pick
+        ),
+        $countones(
+            used & late_r
+        ),
+        count_r,
+        $countones(
+            used
+        )
+    );
   a_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rel_valid && last_valid_r && !i_flush |-> !key_step[KEY_W-1])

@@ -293,23 +293,19 @@ module fl_prot_permq
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_ready_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_pcf_ready))
-  else $error("fl_prot_permq: more than one port taken");
-  a_ready_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_pcf_ready & ~i_pcf_valid) == '0)
-  else $error("fl_prot_permq: ready without valid");
+  a_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      o_pcf_ready
+  ) && (o_pcf_ready & ~i_pcf_valid) == '0)
+  else $error("fl_prot_permq: more than one port taken, or ready without valid");
   a_queue_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rec_count_r <= PQ_CNT_W'(PQ_DEPTH) && ORDER_CW'(rec_count_r) <= order_count + ORDER_CW'(rec_out))
   else $error("fl_prot_permq: queue count above its depth");
-  a_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_ins |-> order_ready)
-  else $error("fl_prot_permq: no slot for a record");
-  a_port_limit :
+  a_insert :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rec_ins |-> port_count_r[p2_item_r.port] < i_cfg.pq_port_limit)
-  else $error("fl_prot_permq: port share exceeded");
+    rec_ins |-> order_ready && port_count_r[p2_item_r.port] < i_cfg.pq_port_limit)
+  else $error("fl_prot_permq: record stored without a slot or over its port share");
   a_port_field :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_valid |-> rec.port == grant_idx)
   else $error("fl_prot_permq: record port differs from its ingress port");

@@ -74,6 +74,128 @@ module tb_protocol;
       .o_drop          (drop)
   );
 
+  // PERMANENCE QUEUE ALONE
+  // Its clock runs only in the tests that drive it, so the other tests do not
+  // pay for a second ordered set.
+  typedef logic [fl_prot_base_pkg::KEY_W-1:0] pq_key_t;
+
+  logic                                            pq_run = 1'b0;
+  logic                                            pq_clk;
+  logic                                            pq_rst_n;
+  fl_cfg_t                                         pq_cfg;
+  logic                                            pq_release_en;
+  fl_time_t                                        pq_free;
+  logic                            [NUM_PORTS-1:0] pq_valid;
+  logic                            [NUM_PORTS-1:0] pq_ready;
+  fl_pcf_rec_t                     [NUM_PORTS-1:0] pq_rec;
+  logic                                            pq_mk_valid;
+  pq_key_t                                         pq_mk_key;
+  fl_prot_base_pkg::fl_prot_item_t                 pq_mk_item;
+  logic                                            pq_mk_ready;
+  logic                                            pq_rel_valid;
+  pq_key_t                                         pq_rel_key;
+  fl_prot_base_pkg::fl_prot_item_t                 pq_rel_item;
+  logic                                            pq_feed_valid;
+  fl_perm_rec_t                                    pq_feed;
+  logic                                            pq_relay_valid;
+  fl_prot_base_pkg::fl_prot_req_t                  pq_relay;
+  fl_drop_ev_t                                     pq_drop;
+
+  assign pq_clk = clk & pq_run;
+
+  fl_prot_permq u_pq (
+      .i_clk         (pq_clk),
+      .i_rst_n       (pq_rst_n),
+      .i_cfg         (pq_cfg),
+      .i_active      (1'b1),
+      .i_relay_en    (1'b0),
+      .i_release_en  (pq_release_en),
+      .i_feed_in     (1'b0),
+      .i_feed_ca     (1'b0),
+      .i_free_time   (pq_free),
+      .i_pcf_valid   (pq_valid),
+      .o_pcf_ready   (pq_ready),
+      .i_pcf         (pq_rec),
+      .i_marker_valid(pq_mk_valid),
+      .i_marker_key  (pq_mk_key),
+      .i_marker_item (pq_mk_item),
+      .o_marker_ready(pq_mk_ready),
+      .o_rel_valid   (pq_rel_valid),
+      .o_rel_key     (pq_rel_key),
+      .o_rel_item    (pq_rel_item),
+      .o_rec_valid   (pq_feed_valid),
+      .o_rec         (pq_feed),
+      .o_relay_valid (pq_relay_valid),
+      .o_relay       (pq_relay),
+      .o_drop        (pq_drop)
+  );
+
+  // LOCAL CLOCK PAIR
+  // Clock A takes the steps, clock B only the loads, so their synchronized
+  // times differ by exactly the steps that count. Gated like the queue above.
+  logic                    ck_run = 1'b0;
+  logic                    ck_clk;
+  logic                    ck_rst_n;
+  fl_cfg_t                 ck_cfg;
+  logic                    ck_step_valid;
+  fl_toff_t                ck_step;
+  logic                    ck_load_valid;
+  fl_clk_load_t            ck_load;
+  logic                    ck_sw_valid;
+  logic signed  [    31:0] ck_sw;
+  logic         [NS_W-1:0] ck_sync_a;
+  logic         [NS_W-1:0] ck_sync_b;
+
+  assign ck_clk = clk & ck_run;
+
+  fl_clock u_clock_a (
+      .i_clk          (ck_clk),
+      .i_rst_n        (ck_rst_n),
+      .i_cfg          (ck_cfg),
+      .i_step_valid   (ck_step_valid),
+      .i_step         (ck_step),
+      .i_rate_valid   (1'b0),
+      .i_rate         (32'sd0),
+      .i_load_valid   (ck_load_valid),
+      .i_load         (ck_load),
+      .i_sw_step_valid(ck_sw_valid),
+      .i_sw_step      (ck_sw),
+      .i_synced       (1'b1),
+      .o_free_time    (),
+      .o_cycle        (),
+      .o_ctime        (),
+      .o_cluster_time (),
+      .o_cycle_start  (),
+      .o_cluster_start(),
+      .o_sync_time    (ck_sync_a),
+      .o_sync_valid   (),
+      .o_rate_trim    ()
+  );
+
+  fl_clock u_clock_b (
+      .i_clk          (ck_clk),
+      .i_rst_n        (ck_rst_n),
+      .i_cfg          (ck_cfg),
+      .i_step_valid   (1'b0),
+      .i_step         ('0),
+      .i_rate_valid   (1'b0),
+      .i_rate         (32'sd0),
+      .i_load_valid   (ck_load_valid),
+      .i_load         (ck_load),
+      .i_sw_step_valid(1'b0),
+      .i_sw_step      (32'sd0),
+      .i_synced       (1'b1),
+      .o_free_time    (),
+      .o_cycle        (),
+      .o_ctime        (),
+      .o_cluster_time (),
+      .o_cycle_start  (),
+      .o_cluster_start(),
+      .o_sync_time    (ck_sync_b),
+      .o_sync_valid   (),
+      .o_rate_trim    ()
+  );
+
   // TEST CONTROL
   string           test_name;
   bit              verbose;
@@ -953,6 +1075,290 @@ module tb_protocol;
     expect_true(accepted_count >= rec_count + drop_count, "more records released than accepted");
   endtask
 
+  // Bench state of the queue driven alone
+  typedef struct {
+    pq_key_t   key;
+    bit        marker;
+    int        port;
+    int        cyc;
+    bit [31:0] memb;
+  } pq_entry_t;
+
+  pq_entry_t   pq_sent      [        $];
+  pq_entry_t   pq_out       [        $];
+  fl_pcf_rec_t pq_send_q    [NUM_PORTS] [$];
+  pq_key_t     pq_mk_q      [        $];
+  bit          pq_mk_in_set;
+  int          pq_drops     [NUM_PORTS];
+
+  function automatic void pq_post(input int port, input longint tp, input longint tc, input int i);
+    fl_pcf_rec_t r;
+    pq_entry_t   e;
+    r              = '0;
+    r.port         = PORT_W'(port);
+    r.pcf_type     = 4'(T_IN);
+    r.from_cm      = 1'b1;
+    r.cycle        = CYCLE_W'(i % 8);
+    r.membership   = 32'(i + 1);
+    r.cluster_time = 64'(i * 1000);
+    r.tr           = fl_time_t'(tp - longint'(pq_cfg.dmax) * FX + tc);
+    r.tc           = 64'(tc);
+    pq_send_q[port].push_back(r);
+    e.key    = pq_key_t'(tp);
+    e.marker = 1'b0;
+    e.port   = port;
+    e.cyc    = i % 8;
+    e.memb   = 32'(i + 1);
+    pq_sent.push_back(e);
+  endfunction
+
+  // One cycle of the queue. Outputs are read at the falling edge and new
+  // inputs follow the rising edge, as for the main DUT.
+  task automatic pq_cycle();
+    logic [NUM_PORTS-1:0] taken;
+    logic                 mk_taken;
+    @(negedge clk);
+    if (pq_rel_valid) begin
+      pq_entry_t e;
+      e.key    = pq_rel_key;
+      e.marker = pq_rel_item.marker;
+      e.port   = int'(pq_rel_item.port);
+      e.cyc    = int'(pq_rel_item.cycle);
+      e.memb   = pq_rel_item.membership;
+      pq_out.push_back(e);
+      if (e.marker) begin
+        pq_mk_in_set = 1'b0;
+      end
+    end
+    if (pq_drop.valid) begin
+      if (pq_drop.reason != DROP_PQ_FULL) begin
+        fail("queue alone: drop with a reason other than PQ_FULL");
+      end
+      pq_drops[pq_drop.port]++;
+    end
+    mk_taken = pq_mk_valid && pq_mk_ready;
+    if (mk_taken && pq_mk_in_set) begin
+      fail("queue alone: second marker taken while one is queued");
+    end
+    taken = pq_valid & pq_ready;
+    @(posedge clk);
+    if (mk_taken) begin
+      pq_entry_t e;
+      e        = '{default: 0};
+      e.key    = pq_mk_q.pop_front();
+      e.marker = 1'b1;
+      pq_sent.push_back(e);
+      pq_mk_in_set = 1'b1;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (taken[p]) begin
+        void'(pq_send_q[p].pop_front());
+      end
+    end
+    begin
+      logic        [NUM_PORTS-1:0] valid_next;
+      fl_pcf_rec_t [NUM_PORTS-1:0] rec_next;
+      valid_next = '0;
+      rec_next   = pq_rec;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (pq_send_q[p].size() != 0) begin
+          valid_next[p] = 1'b1;
+          rec_next[p]   = pq_send_q[p][0];
+        end
+      end
+      pq_valid    <= valid_next;
+      pq_rec      <= rec_next;
+      pq_mk_valid <= (pq_mk_q.size() != 0);
+      pq_mk_key   <= (pq_mk_q.size() != 0) ? pq_mk_q[0] : '0;
+      pq_free     <= pq_free + fl_time_t'(2 * FX);
+    end
+  endtask
+
+  // Two markers offered while the queue is stalled and full of records. The
+  // second must wait for the first, every record must come out once in tp
+  // order and the one record beyond the depth must be dropped.
+  task automatic test_permq_two_markers();
+    longint    t0;
+    pq_entry_t want  [$];
+    int        count;
+    pq_cfg               = default_cfg(ROLE_SM);
+    pq_cfg.pq_port_limit = 6'(PQ_DEPTH);
+    pq_rst_n             = 1'b0;
+    pq_release_en        = 1'b0;
+    pq_free              = fl_time_t'(5000 * FX);
+    pq_valid             = '0;
+    pq_rec               = '0;
+    pq_mk_valid          = 1'b0;
+    pq_mk_key            = '0;
+    pq_mk_item           = '0;
+    pq_mk_item.marker    = 1'b1;
+    pq_mk_in_set         = 1'b0;
+    pq_run               = 1'b1;
+    repeat (4) pq_cycle();
+    pq_rst_n = 1'b1;
+    t0       = longint'(pq_free);
+
+    // both markers are keyed well after the records
+    pq_mk_q.push_back(pq_key_t'(t0 + 900 * FX));
+    pq_mk_q.push_back(pq_key_t'(t0 + 1000 * FX));
+    repeat (4) pq_cycle();
+    expect_true(pq_mk_in_set, "queue alone: first marker not taken");
+
+    // the records fill the queue to its depth, with distinct points
+    for (int i = 0; i < PQ_DEPTH; i++) begin
+      pq_post(i % NUM_PORTS, t0 + (300 + 7 * ((i * 13) % PQ_DEPTH)) * FX + longint'(i),
+              longint'((i * 97) % 1500) * FX, i);
+    end
+    repeat (60) pq_cycle();
+    expect_true(pq_mk_q.size() == 1, "queue alone: second marker taken with the first queued");
+    expect_true(u_pq.rec_count_r == PQ_CNT_W'(PQ_DEPTH), $sformatf(
+                "queue alone: count %0d with the queue full", u_pq.rec_count_r));
+
+    // one record beyond the depth is dropped and leaves the count alone
+    pq_post(3, t0 + 450 * FX + 12345, 200 * FX, PQ_DEPTH);
+    want = pq_sent;
+    void'(want.pop_back());
+    repeat (20) pq_cycle();
+    count = 0;
+    foreach (pq_drops[p]) begin
+      count += pq_drops[p];
+    end
+    expect_true(count == 1 && pq_drops[3] == 1, $sformatf("queue alone: %0d drops", count));
+    expect_true(u_pq.rec_count_r == PQ_CNT_W'(PQ_DEPTH), $sformatf(
+                "queue alone: count %0d after the drop", u_pq.rec_count_r));
+
+    // release: every record in tp order, then both markers
+    pq_release_en = 1'b1;
+    repeat (900) pq_cycle();
+    want.sort(e) with (e.key);
+    if (pq_mk_in_set || pq_mk_q.size() != 0) begin
+      fail("queue alone: a marker was not released");
+    end
+    want.push_back(pq_sent[$]);
+    if (pq_out.size() != want.size()) begin
+      fail($sformatf("queue alone: %0d entries released, %0d expected", pq_out.size(), want.size()
+           ));
+    end
+    foreach (want[i]) begin
+      if ((pq_out[i].key != want[i].key) || (pq_out[i].marker != want[i].marker)
+          || (pq_out[i].port != want[i].port) || (pq_out[i].cyc != want[i].cyc)
+          || (pq_out[i].memb != want[i].memb)) begin
+        fail($sformatf(
+             "queue alone: entry %0d released as key %0h marker %0d, expected %0h %0d",
+             i,
+             pq_out[i].key,
+             pq_out[i].marker,
+             want[i].key,
+             want[i].marker
+             ));
+      end
+    end
+    expect_true(u_pq.rec_count_r == '0, $sformatf(
+                "queue alone: count %0d after the release", u_pq.rec_count_r));
+    pq_run = 1'b0;
+  endtask
+
+  // One scenario of the clock pair. Offsets are in cycles from the engine
+  // command; a load goes to both clocks, an engine step and a software step to
+  // A only. Steps before a load are replaced by it, the rest add up. The
+  // expected difference is kept in 2^-16 ns, because o_sync_time drops the
+  // fraction of each clock on its own.
+  longint ck_want;
+
+  task automatic ck_case(input string what, input bit load, input bit engine, input longint step_fx,
+                         input int sw_offset, input longint sw_ns);
+    longint diff;
+    longint low;
+    bit     sw_kept;
+    for (int k = -3; k <= 3; k++) begin
+      @(negedge clk);
+      ck_load_valid        = load && (k == 0);
+      ck_load              = '0;
+      ck_load.cycle        = CYCLE_W'(3);
+      ck_load.ctime        = fl_ctime_t'(5000 * FX);
+      ck_load.cluster_time = 64'd7000000;
+      ck_step_valid        = engine && (k == 0);
+      ck_step              = fl_toff_t'(step_fx);
+      ck_sw_valid          = (k == sw_offset);
+      ck_sw                = 32'(sw_ns);
+    end
+    @(negedge clk);
+    ck_load_valid = 1'b0;
+    ck_step_valid = 1'b0;
+    ck_sw_valid   = 1'b0;
+    repeat (12) @(negedge clk);
+    sw_kept = !load || (sw_offset >= 0);
+    if (load) begin
+      ck_want = 0;
+    end
+    ck_want += (engine ? step_fx : 0) + (sw_kept ? sw_ns * FX : 0);
+    low  = ck_want >>> 16;
+    diff = longint'(ck_sync_a - ck_sync_b);
+    if ((diff != low) && !((ck_want % FX != 0) && (diff == low + 1))) begin
+      fail($sformatf("clock pair, %s: A - B is %0d ns, expected %0d (2^-16 ns)", what, diff, ck_want
+           ));
+    end
+  endtask
+
+  // Software steps meet engine steps and loads in the same and adjacent
+  // cycles, and the latency of a software step to o_sync_time is measured.
+  task automatic test_clock_steps();
+    int latency;
+    ck_cfg        = default_cfg(ROLE_SM);
+    ck_rst_n      = 1'b0;
+    ck_step_valid = 1'b0;
+    ck_step       = '0;
+    ck_load_valid = 1'b0;
+    ck_load       = '0;
+    ck_sw_valid   = 1'b0;
+    ck_sw         = '0;
+    ck_want       = 0;
+    ck_run        = 1'b1;
+
+    // The history assertions of the clock look four cycles back, so reset is
+    // held past them to keep random start values out.
+    repeat (10) @(negedge clk);
+    ck_rst_n = 1'b1;
+    repeat (40) @(negedge clk);
+
+    // latency of a lone software step
+    ck_sw_valid = 1'b1;
+    ck_sw       = 32'sd1050;
+    @(negedge clk);
+    ck_sw_valid = 1'b0;
+    latency     = 1;
+    while (ck_sync_a == ck_sync_b) begin
+      if (latency > 20) begin
+        fail("clock pair: software step never reached o_sync_time");
+      end
+      @(negedge clk);
+      latency++;
+    end
+    ck_want = 1050 * FX;
+    $display("clock pair: software step seen on o_sync_time %0d cycles after i_sw_step_valid",
+             latency);
+    repeat (10) @(negedge clk);
+    if (longint'(ck_sync_a - ck_sync_b) != 1050) begin
+      fail($sformatf("clock pair: lone step gives %0d ns", longint'(ck_sync_a - ck_sync_b)));
+    end
+
+    // engine steps, alone and beside software steps
+    ck_case("engine step alone", 1'b0, 1'b1, -700 * FX, 99, 0);
+    ck_case("same cycle", 1'b0, 1'b1, 250 * FX, 0, -1050);
+    ck_case("software step a cycle ahead", 1'b0, 1'b1, -300 * FX, -1, 500);
+    ck_case("software step a cycle behind", 1'b0, 1'b1, 123 * FX + FX / 4, 1, -400);
+    ck_case("software step two cycles behind", 1'b0, 1'b1, -2000 * FX, 2, 2000);
+    ck_case("software step across the cycle end", 1'b0, 1'b1, 9000 * FX, 1, 9000);
+    ck_case("back across the cycle start", 1'b0, 1'b1, -9500 * FX, 0, -9000);
+
+    // loads
+    ck_case("load with a software step", 1'b1, 1'b0, 0, 0, 700);
+    ck_case("software step after a load", 1'b1, 1'b0, 0, 1, -900);
+    ck_case("software step three cycles after a load", 1'b1, 1'b0, 0, 3, 1234);
+    ck_case("software step before a load", 1'b1, 1'b0, 0, -1, 300);
+    ck_run = 1'b0;
+  endtask
+
   task automatic test_sm_integrate();
     fl_cfg_t c;
     longint  s0;
@@ -1165,6 +1571,87 @@ module tb_protocol;
     expect_true(load_count == 2, $sformatf("%0d loads", load_count));
   endtask
 
+  // Best points below INT_THRESHOLD count towards sync loss in every role. Two
+  // weak cycles and a strong one leave the node synchronized, the LOSS_CYCLES
+  // weak cycles that follow take it back to INTEGRATE.
+  task automatic test_weak_loss(input int role);
+    fl_cfg_t c;
+    longint  s0;
+    longint  offs[4] = '{-40, -10, 15, 35};
+    c = default_cfg(role);
+    c.int_threshold = 6'd3;
+    c.loss_cycles = 8'd3;
+    start(c);
+    check_rec_latency = (role == ROLE_CM);
+    s0 = 4000 * FX;
+    for (int m = 0; m < 10; m++) begin
+      bit thin;
+      thin = (m == 4) || (m == 5) || (m >= 7);
+      if (role == ROLE_CM) begin
+        for (int s = 0; s < (thin ? 2 : 4); s++) begin
+          sm_in(s0, 0, 64'd5000000, m, s, (offs[s] + rnd_range(-10, 10)) * FX);
+        end
+      end else begin
+        cluster_in(s0, 0, 64'd5000000, m, m % 2, thin ? 32'h03 : 32'h0F, rnd_range(-80, 80) * FX,
+                   1'b0);
+      end
+    end
+    wait_state(PST_SYNC, 30000, "integration");
+    wait_until(cycle_start_fx(s0, 8) + 8000 * FX);
+    expect_true(loss_seen == 0, "sync loss before LOSS_CYCLES weak cycles in a row");
+    expect_true(state == 3'(PST_SYNC) || state == 3'(PST_STABLE), "left sync on weak cycles");
+    expect_true(step_count >= 6, $sformatf("%0d corrections", step_count));
+    wait_state(PST_INTEGRATE, 3 * 20000, "sync loss on weak best points");
+    expect_true(loss_seen == 1, "no sync-loss pulse");
+    expect_true(clique_seen == 0, "clique instead of sync loss");
+    expect_true(now_fx() < cycle_start_fx(s0, 10), "sync loss later than the third weak cycle");
+    wait_ns(20000);
+    expect_true(load_count == 1, $sformatf("%0d loads", load_count));
+  endtask
+
+  // A CM in COLD_START compresses the INs of a running cluster, sends the
+  // compressed IN and integrates on it without a CA.
+  task automatic test_cm_coldstart_in();
+    fl_cfg_t c;
+    longint  t_cs;
+    longint  s0;
+    longint  limit;
+    longint  offs  [4] = '{-30, 0, 20, 45};
+    c = default_cfg(ROLE_CM);
+    c.int_threshold = 6'd2;
+    start(c);
+    check_rec_latency = 1'b1;
+    wait_ns(3000);
+
+    t_cs = now_fx() + 500 * FX;
+    post(1, T_CS, 1'b0, 0, 32'h2, 0, t_cs + longint'(c.dmax) * FX, 700 * FX);
+    wait_state(PST_COLD_START, 5000, "CS relay");
+
+    s0 = now_fx() + 2000 * FX;
+    for (int m = 0; m < 8; m++) begin
+      for (int s = 0; s < 4; s++) begin
+        sm_in(s0, 2, 64'd900000, m, s, (offs[s] + rnd_range(-10, 10)) * FX);
+      end
+    end
+    limit = now_fx() + 40000 * FX;
+    while (state != 3'(PST_SYNC)) begin
+      if (state != 3'(PST_COLD_START)) begin
+        fail($sformatf("state %0d before integration, COLD_START expected", state));
+      end
+      if (now_fx() > limit) begin
+        fail("no integration on the compressed IN");
+      end
+      @(negedge clk);
+    end
+    wait_ns(1000);
+    expect_true(desc_count[T_IN] >= 1, "compressed IN not sent in COLD_START");
+    expect_true(desc_count[T_CA] == 0, "compressed CA without any CA");
+    expect_true(load_count == 1, $sformatf("%0d loads", load_count));
+    wait_until(cycle_start_fx(s0, 7) + 8000 * FX);
+    expect_true(step_count >= 3, $sformatf("%0d corrections", step_count));
+    expect_true(state == 3'(PST_STABLE), "CM not STABLE after integrating in COLD_START");
+  endtask
+
   task automatic test_hi_reintegrate();
     fl_cfg_t c;
     longint  s0;
@@ -1349,20 +1836,26 @@ module tb_protocol;
     @(negedge clk);
 
     case (test_name)
-      "permq_order":    test_permq_order();
-      "sm_integrate":   test_sm_integrate();
-      "sm_coldstart":   test_sm_coldstart();
-      "sc_client":      test_sc_client();
-      "cm_integrate":   test_cm_integrate(1'b0);
-      "cm_hi_dispatch": test_cm_integrate(1'b1);
-      "cm_coldstart":   test_cm_coldstart();
-      "clique":         test_clique();
-      "sync_loss":      test_sync_loss();
-      "hi_reintegrate": test_hi_reintegrate();
-      "tc_beyond":      test_tc_beyond();
-      "disabled":       test_disabled();
-      "reset_mid":      test_reset_mid();
-      default:          fail($sformatf("unknown test %s", test_name));
+      "permq_order":       test_permq_order();
+      "permq_two_markers": test_permq_two_markers();
+      "clock_steps":       test_clock_steps();
+      "sm_integrate":      test_sm_integrate();
+      "sm_coldstart":      test_sm_coldstart();
+      "sc_client":         test_sc_client();
+      "cm_integrate":      test_cm_integrate(1'b0);
+      "cm_hi_dispatch":    test_cm_integrate(1'b1);
+      "cm_coldstart":      test_cm_coldstart();
+      "cm_coldstart_in":   test_cm_coldstart_in();
+      "clique":            test_clique();
+      "sync_loss":         test_sync_loss();
+      "weak_loss_sm":      test_weak_loss(ROLE_SM);
+      "weak_loss_sc":      test_weak_loss(ROLE_SC);
+      "weak_loss_cm":      test_weak_loss(ROLE_CM);
+      "hi_reintegrate":    test_hi_reintegrate();
+      "tc_beyond":         test_tc_beyond();
+      "disabled":          test_disabled();
+      "reset_mid":         test_reset_mid();
+      default:             fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();
     $display("TEST PASS");
