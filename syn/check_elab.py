@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
 """Fail on latches, combinational loops, undriven or multiply driven nets in the Yosys log."""
 import re
+import os
 import sys
 
 log_path = sys.argv[1]
+out_dir = os.path.dirname(log_path)
 text = open(log_path, errors="replace").read()
-check = open("build/elab/check.txt", errors="replace").read()
-latches = open("build/elab/latches.txt", errors="replace").read()
+check = open(os.path.join(out_dir, "check.txt"), errors="replace").read()
+latches = open(os.path.join(out_dir, "latches.txt"), errors="replace").read()
 
 problems = []
 if "Found and reported 0 problems" not in check:

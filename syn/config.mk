@@ -9,10 +9,13 @@ export DESIGN_NICKNAME = foula_$(UNIT)
 SYN_DIR  := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 REPO_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
 
+# Layout runs take hours, so they may read a frozen copy of rtl/ under another root.
+SOURCE_DIR ?= $(REPO_DIR)
+
 # SOURCES
 # Nested .f lists are expanded here because the flow wants every file in VERILOG_FILES.
 file_list = $(if $(1),$(foreach entry,$(shell sed -e 's://.*$$::' -e 's:^[[:space:]]*-f[[:space:]]*:-f=:' \
-  $(REPO_DIR)/$(1)),$(if $(filter -f=%,$(entry)),$(call file_list,$(patsubst -f=%,%,$(entry))),$(REPO_DIR)/$(entry))))
+  $(SOURCE_DIR)/$(1)),$(if $(filter -f=%,$(entry)),$(call file_list,$(patsubst -f=%,%,$(entry))),$(SOURCE_DIR)/$(entry))))
 
 # The whole design keeps its module hierarchy, so abc maps one module at a time. Flat, abc
 # alone needs about half an hour for the egress unit and several times that for the switch.
@@ -20,7 +23,7 @@ ifeq ($(UNIT),tte)
   export VERILOG_FILES      = $(call file_list,rtl/fl_tte.f)
   export SYNTH_HIERARCHICAL = 1
 else
-  export VERILOG_FILES = $(REPO_DIR)/rtl/fl_pkg.sv $(sort $(wildcard $(REPO_DIR)/rtl/common/*.sv)) \
+  export VERILOG_FILES = $(SOURCE_DIR)/rtl/fl_pkg.sv $(sort $(wildcard $(SOURCE_DIR)/rtl/common/*.sv)) \
                          $(call file_list,rtl/$(UNIT)/$(UNIT).f)
 endif
 
@@ -37,6 +40,9 @@ export SYNTH_ARGS         = -noabc
 # Every larger RAM goes through the wrappers in rtl/common and lands on a macro.
 export SYNTH_SLANG_ARGS   = --no-implicit-memories
 export SDC_FILE           = $(SYN_DIR)/constraint.sdc
+
+# Slack per corner and unrouted nets, written after the final extraction
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_signoff.tcl
 
 # MACROS
 # The set the RAM wrappers in rtl/common can instantiate.
@@ -62,3 +68,8 @@ export CORE_UTILIZATION  ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       ?= 2
 export MACRO_PLACE_HALO   = 2 2
+
+# CLOCK TREE
+# Dummy loads are off because CTS can put one over a RAM macro, where detailed
+# placement then fails to legalize it.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load
