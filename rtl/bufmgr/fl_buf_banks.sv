@@ -195,13 +195,6 @@ module fl_buf_banks
     always_ff @(posedge i_clk) begin
       rsp_port_r[b] <= acc_port_r;
     end
-
-    // ASSERTIONS
-`ifndef SYNTHESIS
-    a_one_grant :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({rd_grant[b], wr_grant[b]}))
-    else $error("fl_buf_banks: more than one grant in bank %0d", b);
-`endif
   end
 
   // READ RESPONSES
@@ -225,23 +218,56 @@ module fl_buf_banks
     end
   end
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_check
-    a_rd_latency :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rd_valid[p] && o_rd_ready[p] |-> ##BUF_RD_LAT o_rd_rsp_valid[p])
-    else $error("fl_buf_banks: read response of port %0d not on time", p);
+  logic [NUM_BANKS-1:0] multi_grant;
+  logic [NUM_PORTS-1:0] rd_fire;
+  logic [NUM_PORTS-1:0] rd_fire_1_r;
+  logic [NUM_PORTS-1:0] rd_fire_2_r;
+  logic [NUM_PORTS-1:0] late_rsp;
+  logic [NUM_PORTS-1:0] stray_rsp;
+  logic [NUM_PORTS-1:0] idle_grant;
 
-    a_rsp_granted :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_rsp_valid[p] |-> $past(
-        i_rd_valid[p] && o_rd_ready[p], BUF_RD_LAT
-    ))
-    else $error("fl_buf_banks: read response of port %0d without a grant", p);
+  function automatic int first_set(input logic [NUM_PORTS-1:0] vector);
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (vector[i]) return i;
+    end
+    return -1;
+  endfunction
 
-    a_grant_valid :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (!o_rd_ready[p] || i_rd_valid[p]) && (!o_wr_ready[p] || i_wr_valid[p]))
-    else $error("fl_buf_banks: port %0d granted without a request", p);
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_grant_check
+    assign multi_grant[b] = !$onehot0({rd_grant[b], wr_grant[b]});
   end
+
+  // The read grants two cycles back, one bit per port.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_fire_1_r <= '0;
+      rd_fire_2_r <= '0;
+    end else begin
+      rd_fire_1_r <= rd_fire;
+      rd_fire_2_r <= rd_fire_1_r;
+    end
+  end
+
+  assign rd_fire    = i_rd_valid & o_rd_ready;
+  assign late_rsp   = rd_fire_2_r & ~o_rd_rsp_valid;
+  assign stray_rsp  = o_rd_rsp_valid & ~rd_fire_2_r;
+  assign idle_grant = (o_rd_ready & ~i_rd_valid) | (o_wr_ready & ~i_wr_valid);
+
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) multi_grant == '0)
+  else $error("fl_buf_banks: more than one grant in bank %0d", first_set(NUM_PORTS'(multi_grant)));
+
+  a_rd_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_rsp == '0)
+  else $error("fl_buf_banks: read response of port %0d not on time", first_set(late_rsp));
+
+  a_rsp_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stray_rsp == '0)
+  else $error("fl_buf_banks: read response of port %0d without a grant", first_set(stray_rsp));
+
+  a_grant_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) idle_grant == '0)
+  else $error("fl_buf_banks: port %0d granted without a request", first_set(idle_grant));
 `endif
 
 endmodule

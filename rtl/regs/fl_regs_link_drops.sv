@@ -1,9 +1,8 @@
-// Per-link drop counters in a 1R1W RAM, updated by a read-modify-write pipeline.
+// Per-link drop counters in two RAM banks, each updated by a read-modify-write pipeline.
 module fl_regs_link_drops
   import fl_pkg::*;
 #(
-    parameter int NUM_SOURCES = 2 * NUM_PORTS + 2,
-    parameter int FIFO_DEPTH  = 8
+    parameter int NUM_SOURCES = 2 * NUM_PORTS + 2
 ) (
     input logic                          i_clk,
     input logic                          i_rst_n,
@@ -18,73 +17,103 @@ module fl_regs_link_drops
     output logic                o_sweep_done
 );
 
-  localparam int SRC_W = $clog2(NUM_SOURCES);
+  localparam int NUM_EGRESS = NUM_PORTS;
+  localparam int NUM_OTHER = NUM_SOURCES - NUM_EGRESS;
+  localparam int PAIR_IDX_W = VL_IDX_W - 1;
 
-  typedef enum logic [1:0] {
-    OP_INC   = 2'd0,
-    OP_READ  = 2'd1,
-    OP_CLEAR = 2'd2
-  } op_e;
+  // Every egress drop is also a push into that port's 16-entry release queue, and the
+  // buffer manager takes one release a cycle. Over any span the egress ports deliver
+  // at most one update a cycle plus 128, and the egress bank retires one a cycle
+  // while any is queued. The other sources see frames of eight beats or more, one
+  // beat a cycle per port, and the other bank loses at most one cycle in eight to
+  // register accesses.
+  localparam int EGRESS_ROWS = 16 + 1;  // 136 updates
+  localparam int OTHER_ROWS = 7;  // 70 updates
+
+  localparam logic [1:0] OP_INC = 2'd0;
+  localparam logic [1:0] OP_READ = 2'd1;
+  localparam logic [1:0] OP_CLEAR = 2'd2;
+  localparam logic [1:0] OP_SWEEP = 2'd3;
 
   typedef logic [VL_IDX_W-1:0] vl_t;
+  typedef logic [PAIR_IDX_W-1:0] pair_t;
 
-  // EVENT QUEUES
-  logic [NUM_SOURCES-1:0] fifo_push;
-  logic [NUM_SOURCES-1:0] fifo_pop;
-  logic [NUM_SOURCES-1:0] fifo_full;
-  logic [NUM_SOURCES-1:0] fifo_empty;
-  vl_t  [NUM_SOURCES-1:0] fifo_head;
-  logic [NUM_SOURCES-1:0] arb_grant;
-  logic [      SRC_W-1:0] arb_index;
-  logic                   arb_valid;
-  logic                   arb_take;
+  // SOURCE GROUPS
+  // Egress ports update one bank and the ingress ports, protocol and compression the
+  // other. A counter reads as the sum of its two halves.
+  logic [ NUM_EGRESS-1:0] egress_push;
+  vl_t  [ NUM_EGRESS-1:0] egress_vl;
+  logic [  NUM_OTHER-1:0] other_push;
+  vl_t  [  NUM_OTHER-1:0] other_vl;
+  logic [NUM_SOURCES-1:0] source_push;
 
-  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_queue
-    /* verilator lint_off PINCONNECTEMPTY */
-    // The occupancy is not needed; overflow is caught by assertion.
-    fl_fifo #(
-        .DEPTH(FIFO_DEPTH),
-        .WIDTH(VL_IDX_W)
-    ) u_fifo (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_push (fifo_push[s]),
-        .i_data (i_drop[s].vl_idx),
-        .i_pop  (fifo_pop[s]),
-        .o_data (fifo_head[s]),
-        .o_full (fifo_full[s]),
-        .o_empty(fifo_empty[s]),
-        .o_count()
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
-
-    assign fifo_push[s] = i_drop[s].valid && i_drop[s].vl_known;
-    assign fifo_pop[s]  = arb_take && arb_grant[s];
+  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source
+    assign source_push[s] = i_drop[s].valid && i_drop[s].vl_known;
   end
 
-  fl_rr_arb #(
-      .N(NUM_SOURCES)
-  ) u_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (~fifo_empty),
-      .i_take     (arb_take),
-      .o_grant    (arb_grant),
-      .o_grant_idx(arb_index),
-      .o_valid    (arb_valid)
+  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_group
+    if (s >= NUM_PORTS && s < NUM_PORTS + NUM_EGRESS) begin : g_egress
+      assign egress_push[s-NUM_PORTS] = source_push[s];
+      assign egress_vl[s-NUM_PORTS]   = i_drop[s].vl_idx;
+    end else if (s < NUM_PORTS) begin : g_ingress
+      assign other_push[s] = source_push[s];
+      assign other_vl[s]   = i_drop[s].vl_idx;
+    end else begin : g_engine
+      assign other_push[s-NUM_EGRESS] = source_push[s];
+      assign other_vl[s-NUM_EGRESS]   = i_drop[s].vl_idx;
+    end
+  end
+
+  // UPDATE QUEUES
+  logic egress_pop;
+  logic egress_empty;
+  vl_t  egress_head;
+  logic other_pop;
+  logic other_empty;
+  vl_t  other_head;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The occupancy is not needed; overflow is caught by assertion.
+  fl_regs_drop_queue #(
+      .NUM_INPUTS(NUM_EGRESS),
+      .ROWS      (EGRESS_ROWS)
+  ) u_egress_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (egress_push),
+      .i_data (egress_vl),
+      .i_pop  (egress_pop),
+      .o_head (egress_head),
+      .o_empty(egress_empty),
+      .o_count()
   );
 
+  fl_regs_drop_queue #(
+      .NUM_INPUTS(NUM_OTHER),
+      .ROWS      (OTHER_ROWS)
+  ) u_other_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (other_push),
+      .i_data (other_vl),
+      .i_pop  (other_pop),
+      .o_head (other_head),
+      .o_empty(other_empty),
+      .o_count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // CLEARING SWEEP
-  logic sweep_r;
-  vl_t  sweep_index_r;
+  logic  sweep_r;
+  pair_t sweep_word_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sweep_r       <= 1'b1;
-      sweep_index_r <= '0;
+      sweep_r      <= 1'b1;
+      sweep_word_r <= '0;
     end else if (sweep_r) begin
-      sweep_index_r <= sweep_index_r + 1'b1;
-      if (sweep_index_r == '1) begin
+      sweep_word_r <= sweep_word_r + 1'b1;
+      if (sweep_word_r == '1) begin
         sweep_r <= 1'b0;
       end
     end
@@ -92,121 +121,167 @@ module fl_regs_link_drops
 
   assign o_sweep_done = !sweep_r;
 
+  // REGISTER ACCESS
+  // An access is held until the egress queue is empty and then goes to both banks
+  // together. It never takes an egress slot, so it cannot make that queue grow.
+  logic access_pending_r;
+  logic access_clear_r;
+  vl_t  access_index_r;
+  logic access_request;
+  logic access_clear;
+  vl_t  access_index;
+  logic access_issue;
+
+  assign access_request = i_op_valid || access_pending_r;
+  assign access_clear   = access_pending_r ? access_clear_r : i_op_clear;
+  assign access_index   = access_pending_r ? access_index_r : i_op_index;
+  assign access_issue   = access_request && !sweep_r && egress_empty;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      access_pending_r <= 1'b0;
+    end else begin
+      access_pending_r <= access_request && !access_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_op_valid) begin
+      access_clear_r <= i_op_clear;
+      access_index_r <= i_op_index;
+    end
+  end
+
   // ISSUE
-  // Sweep first, then register accesses, then queued increments.
-  logic issue_valid;
-  op_e  issue_op;
-  vl_t  issue_index;
-  logic issue_access;
+  // Sweep first, then the register access, then queued updates. The choice is
+  // registered before it addresses the RAMs.
+  logic       egress_valid_nxt;
+  logic       other_valid_nxt;
+  logic [1:0] issue_op_nxt;
+  vl_t        egress_vl_nxt;
+  vl_t        other_vl_nxt;
+  logic       egress_valid_r;
+  logic       other_valid_r;
+  logic [1:0] egress_op_r;
+  logic [1:0] other_op_r;
+  vl_t        egress_vl_r;
+  vl_t        other_vl_r;
+  logic       issue_access_r;
 
   always_comb begin
-    issue_valid  = 1'b0;
-    issue_op     = OP_INC;
-    issue_index  = fifo_head[arb_index];
-    issue_access = 1'b0;
-    arb_take     = 1'b0;
+    egress_valid_nxt = 1'b0;
+    other_valid_nxt  = 1'b0;
+    issue_op_nxt     = OP_INC;
+    egress_vl_nxt    = egress_head;
+    other_vl_nxt     = other_head;
+    egress_pop       = 1'b0;
+    other_pop        = 1'b0;
     if (sweep_r) begin
-      issue_valid = 1'b1;
-      issue_op    = OP_CLEAR;
-      issue_index = sweep_index_r;
-    end else if (i_op_valid) begin
-      issue_valid  = 1'b1;
-      issue_op     = i_op_clear ? OP_CLEAR : OP_READ;
-      issue_index  = i_op_index;
-      issue_access = 1'b1;
-    end else if (arb_valid) begin
-      issue_valid = 1'b1;
-      arb_take    = 1'b1;
-    end
-  end
-
-  // READ-MODIFY-WRITE PIPELINE
-  logic        read_valid_r;  // RAM read in flight
-  op_e         read_op_r;
-  vl_t         read_index_r;
-  logic        read_access_r;
-  logic        update_valid_r;  // value resolved, write this cycle
-  op_e         update_op_r;
-  vl_t         update_index_r;
-  logic        update_access_r;
-  logic [31:0] update_value_r;
-  logic        written_valid_r;  // write of the previous cycle
-  vl_t         written_index_r;
-  logic [31:0] written_value_r;
-  logic [31:0] ram_rdata;
-  logic        update_write;
-  logic [31:0] update_wdata;
-  logic [31:0] read_value;
-
-  fl_ram_1r1w #(
-      .DEPTH(NUM_VLS),
-      .WIDTH(32)
-  ) u_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (update_write),
-      .i_wr_addr(update_index_r),
-      .i_wr_data(update_wdata),
-      .i_rd_en  (issue_valid),
-      .i_rd_addr(issue_index),
-      .o_rd_data(ram_rdata)
-  );
-
-  // A read misses the write of its own cycle and of the one before.
-  always_comb begin
-    read_value = ram_rdata;
-    if (update_write && update_index_r == read_index_r) begin
-      read_value = update_wdata;
-    end else if (written_valid_r && written_index_r == read_index_r) begin
-      read_value = written_value_r;
-    end
-  end
-
-  always_comb begin
-    update_write = update_valid_r && update_op_r != OP_READ;
-    update_wdata = '0;
-    if (update_op_r == OP_INC) begin
-      update_wdata = (update_value_r == '1) ? update_value_r : update_value_r + 1'b1;
+      egress_valid_nxt = 1'b1;
+      other_valid_nxt  = 1'b1;
+      issue_op_nxt     = OP_SWEEP;
+      egress_vl_nxt    = {sweep_word_r, 1'b0};
+      other_vl_nxt     = {sweep_word_r, 1'b0};
+    end else if (access_issue) begin
+      egress_valid_nxt = 1'b1;
+      other_valid_nxt  = 1'b1;
+      issue_op_nxt     = access_clear ? OP_CLEAR : OP_READ;
+      egress_vl_nxt    = access_index;
+      other_vl_nxt     = access_index;
+    end else begin
+      egress_valid_nxt = !egress_empty;
+      other_valid_nxt  = !other_empty;
+      egress_pop       = !egress_empty;
+      other_pop        = !other_empty;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_valid_r    <= 1'b0;
-      update_valid_r  <= 1'b0;
-      written_valid_r <= 1'b0;
-      o_op_done       <= 1'b0;
+      egress_valid_r <= 1'b0;
+      other_valid_r  <= 1'b0;
+      issue_access_r <= 1'b0;
     end else begin
-      read_valid_r    <= issue_valid;
-      update_valid_r  <= read_valid_r;
-      written_valid_r <= update_write;
-      o_op_done       <= update_valid_r && update_access_r;
+      egress_valid_r <= egress_valid_nxt;
+      other_valid_r  <= other_valid_nxt;
+      issue_access_r <= access_issue;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    read_op_r       <= issue_op;
-    read_index_r    <= issue_index;
-    read_access_r   <= issue_access;
-    update_op_r     <= read_op_r;
-    update_index_r  <= read_index_r;
-    update_access_r <= read_access_r;
-    update_value_r  <= read_value;
-    written_index_r <= update_index_r;
-    written_value_r <= update_wdata;
-    o_op_rdata      <= update_value_r;
+    egress_op_r <= issue_op_nxt;
+    other_op_r  <= issue_op_nxt;
+    egress_vl_r <= egress_vl_nxt;
+    other_vl_r  <= other_vl_nxt;
+  end
+
+  // COUNTER BANKS
+  logic        egress_update_valid;
+  logic [31:0] egress_update_value;
+  logic        other_update_valid;
+  logic [31:0] other_update_value;
+
+  fl_regs_link_bank u_egress_bank (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (egress_valid_r),
+      .i_op          (egress_op_r),
+      .i_word        (egress_vl_r[VL_IDX_W-1:1]),
+      .i_half        (egress_vl_r[0]),
+      .o_update_valid(egress_update_valid),
+      .o_update_value(egress_update_value)
+  );
+
+  fl_regs_link_bank u_other_bank (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (other_valid_r),
+      .i_op          (other_op_r),
+      .i_word        (other_vl_r[VL_IDX_W-1:1]),
+      .i_half        (other_vl_r[0]),
+      .o_update_valid(other_update_valid),
+      .o_update_value(other_update_value)
+  );
+
+  // ACCESS RESULT
+  logic        read_access_r;
+  logic        update_access_r;
+  logic [32:0] access_sum;
+
+  assign access_sum = {1'b0, egress_update_value} + {1'b0, other_update_value};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_access_r   <= 1'b0;
+      update_access_r <= 1'b0;
+      o_op_done       <= 1'b0;
+    end else begin
+      read_access_r   <= issue_access_r;
+      update_access_r <= read_access_r;
+      o_op_done       <= update_access_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (update_access_r) begin
+      o_op_rdata <= access_sum[32] ? '1 : access_sum[31:0];
+    end
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_assert
-    a_no_overflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push[s] |-> !fifo_full[s])
-    else $error("fl_regs_link_drops: event queue %0d overflow", s);
-  end
-
   a_access_after_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_valid |-> !sweep_r)
   else $error("fl_regs_link_drops: register access during the sweep");
+
+  a_one_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_valid |-> !access_pending_r)
+  else $error("fl_regs_link_drops: register access while another is pending");
+
+  a_banks_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    update_access_r |-> egress_update_valid && other_update_valid)
+  else $error("fl_regs_link_drops: register access missing from a bank");
 `endif
 
 endmodule

@@ -193,45 +193,46 @@ module tb_bufmgr;
 
   // Cells held by frames whose return has not been triggered, and cells whose
   // return was triggered but may not yet show in the counters.
-  int     held_cls           [       NUM_SLOTS_CLASS];
-  int     pend_cls           [       NUM_SLOTS_CLASS];
-  int     held_rc            [             NUM_PORTS];
-  int     pend_rc            [             NUM_PORTS];
-  int     held_be            [             NUM_PORTS];
-  int     pend_be            [             NUM_PORTS];
-  int     held_vl            [NUM_PORTS*VLS_PER_PORT];
-  int     pend_vl            [NUM_PORTS*VLS_PER_PORT];
-  int     held_total;
-  int     pend_total;
-  bit     cell_busy          [             NUM_CELLS];
-  pend_c  pending            [                     $];
-  frame_c enq_expect         [int];
-  frame_c egress_q           [             NUM_PORTS] [$];
-  read_c  rd_expect          [             NUM_PORTS] [$];
-  int     live_frames;
-  int     next_id;
-  int     ingress_done;
-  longint alloc_acc          [             NUM_PORTS];
-  longint alloc_rsp_seen     [             NUM_PORTS];
-  longint rd_rsp_count       [             NUM_PORTS];
+  int held_cls[NUM_SLOTS_CLASS];
+  int pend_cls[NUM_SLOTS_CLASS];
+  int held_rc[NUM_PORTS];
+  int pend_rc[NUM_PORTS];
+  int held_be[NUM_PORTS];
+  int pend_be[NUM_PORTS];
+  int held_vl[NUM_PORTS*VLS_PER_PORT];
+  int pend_vl[NUM_PORTS*VLS_PER_PORT];
+  int held_total;
+  int pend_total;
+  bit cell_busy[NUM_CELLS];
+  bit cell_returning[NUM_CELLS];  // return triggered, not yet on the free list
+  pend_c pending[$];
+  frame_c enq_expect[int];
+  frame_c egress_q[NUM_PORTS][$];
+  read_c rd_expect[NUM_PORTS][$];
+  int live_frames;
+  int next_id;
+  int ingress_done;
+  longint alloc_acc[NUM_PORTS];
+  longint alloc_rsp_seen[NUM_PORTS];
+  longint rd_rsp_count[NUM_PORTS];
 
   // Coverage of the checks
-  int     n_frames;
-  int     n_enqueued;
-  int     n_mcast;
-  int     n_mid_drop;
-  int     n_empty_mask;
-  int     n_refused;
-  int     n_exact;
-  int     n_exact_grant;
-  int     n_exact_class;
-  int     n_exact_port_rc;
-  int     n_exact_port_be;
-  int     n_exact_vl;
-  int     n_exact_empty;
-  int     n_exact_reserve;
-  int     n_exact_tt_reserve;
-  int     n_words_read;
+  int n_frames;
+  int n_enqueued;
+  int n_mcast;
+  int n_mid_drop;
+  int n_empty_mask;
+  int n_refused;
+  int n_exact;
+  int n_exact_grant;
+  int n_exact_class;
+  int n_exact_port_rc;
+  int n_exact_port_be;
+  int n_exact_vl;
+  int n_exact_empty;
+  int n_exact_reserve;
+  int n_exact_tt_reserve;
+  int n_words_read;
   longint worst_rd_wait;
   longint worst_tt_wait;
   longint init_cycles;
@@ -265,7 +266,10 @@ module tb_bufmgr;
       held_vl[i] = 0;
       pend_vl[i] = 0;
     end
-    foreach (cell_busy[i]) cell_busy[i] = 1'b0;
+    foreach (cell_busy[i]) begin
+      cell_busy[i] = 1'b0;
+      cell_returning[i] = 1'b0;
+    end
     held_total = 0;
     pend_total = 0;
     pending.delete();
@@ -305,7 +309,12 @@ module tb_bufmgr;
     pend_vl[f.vl] += n;
     held_total -= n;
     pend_total += n;
-    foreach (f.cells[i]) cell_busy[f.cells[i]] = 1'b0;
+    foreach (f.cells[i]) begin
+      if (cell_returning[f.cells[i]])
+        fail($sformatf("cell %0d returned by two frames", f.cells[i]));
+      cell_busy[f.cells[i]] = 1'b0;
+      cell_returning[f.cells[i]] = 1'b1;
+    end
     entry = new;
     entry.slot = slot;
     entry.port = f.port;
@@ -353,6 +362,8 @@ module tb_bufmgr;
         fail($sformatf("port %0d granted a cell with at most %0d free", p, free_high));
       if (cell_busy[rsp.cell_idx])
         fail($sformatf("cell %0d allocated to port %0d while held", rsp.cell_idx, p));
+      if (cell_returning[rsp.cell_idx])
+        fail($sformatf("cell %0d allocated to port %0d before it was returned", rsp.cell_idx, p));
     end else if (rsp.reason == DROP_QUOTA) begin
       if (!quota_high) fail($sformatf("port %0d refused for quota within its quotas", p));
       n_refused++;
@@ -415,16 +426,13 @@ module tb_bufmgr;
     return f;
   endfunction
 
-  task automatic send_frame(input int p, input frame_c f);
-    int            drop_after = -1;
-    bit            refused = 1'b0;
+  task automatic fill_frame(input int p, input frame_c f, input int drop_after, output bit refused);
     fl_alloc_req_t req;
     fl_alloc_rsp_t rsp;
     fl_wr_req_t    word;
-    fl_commit_t    commit;
     int            words;
 
-    if (int'(rnd(100)) < drop_pct) drop_after = int'(rnd(f.ncells + 1));
+    refused = 1'b0;
     for (int k = 0; k < f.ncells; k++) begin
       if (k == drop_after) break;
       if (exact_mode) begin
@@ -469,15 +477,17 @@ module tb_bufmgr;
       end
       wr_valid_d[p] <= 1'b0;
     end
+  endtask
 
-    // Commit
-    commit.drop = refused || (drop_after >= 0);
+  task automatic commit_frame(input int p, input frame_c f, input bit drop);
+    fl_commit_t commit;
+
+    commit.drop = drop;
     commit.ncells = NCELLS_W'(f.cells.size());
     commit.dest_mask = f.mask;
     commit.desc = f.desc;
     commit.desc.head = (f.cells.size() != 0) ? CELL_W'(f.cells[0]) : '0;
     f.desc = commit.desc;
-    if (drop_after >= 0 && !refused) n_mid_drop++;
     if (!commit.drop && f.mask == '0) n_empty_mask++;
     cmt_d[p] <= commit;
     cmt_valid_d[p] <= 1'b1;
@@ -491,6 +501,16 @@ module tb_bufmgr;
       f.refs = $countones(f.mask);
       enq_expect[f.cells[0]] = f;
     end
+  endtask
+
+  task automatic send_frame(input int p, input frame_c f);
+    int drop_after = -1;
+    bit refused;
+
+    if (int'(rnd(100)) < drop_pct) drop_after = int'(rnd(f.ncells + 1));
+    fill_frame(p, f, drop_after, refused);
+    if (drop_after >= 0 && !refused) n_mid_drop++;
+    commit_frame(p, f, refused || (drop_after >= 0));
   endtask
 
   task automatic ingress_agent(input int p);
@@ -529,6 +549,15 @@ module tb_bufmgr;
       $display("%0d: port %0d read cell %0d word %0d of frame %0d", cyc, q, req.cell_idx, w, f.id);
   endtask
 
+  task automatic release_copy(input int q, input frame_c f);
+    rel_head_d[q]  <= CELL_W'(f.cells[0]);
+    rel_valid_d[q] <= 1'b1;
+    do @(posedge clk); while (!rel_ready[q]);
+    rel_valid_d[q] <= 1'b0;
+    f.refs--;
+    if (f.refs == 0) trigger_return(f);
+  endtask
+
   task automatic egress_agent(input int q);
     forever begin
       frame_c f;
@@ -550,12 +579,7 @@ module tb_bufmgr;
       rd_valid_d[q] <= 1'b0;
       while (rd_rsp_count[q] < target) @(posedge clk);
       repeat (rnd(egress_gap[q] + 1)) @(posedge clk);
-      rel_head_d[q]  <= CELL_W'(f.cells[0]);
-      rel_valid_d[q] <= 1'b1;
-      do @(posedge clk); while (!rel_ready[q]);
-      rel_valid_d[q] <= 1'b0;
-      f.refs--;
-      if (f.refs == 0) trigger_return(f);
+      release_copy(q, f);
     end
   endtask
 
@@ -636,6 +660,21 @@ module tb_bufmgr;
     end
   end
 
+  // Returns to the free list: every cell once, and only after its frame gave it up
+  longint n_returns;
+
+  always @(posedge clk) begin
+    if (rst_n && init_seen && u_dut.free_push) begin
+      int returned;
+      returned = int'(u_dut.free_cell);
+      if (cell_busy[returned])
+        fail($sformatf("cell %0d returned while a frame holds it", returned));
+      if (!cell_returning[returned]) fail($sformatf("cell %0d returned twice", returned));
+      cell_returning[returned] = 1'b0;
+      n_returns++;
+    end
+  end
+
   // Cells and pending returns, checked between edges when the model is up to date
   always @(negedge clk) begin
     if (rst_n && init_seen) begin
@@ -680,6 +719,17 @@ module tb_bufmgr;
     if (measure_alloc && alloc_valid != '0) begin
       if (alloc_ready == '0) n_alloc_stall++;
       else n_alloc_grant++;
+    end
+  end
+
+  // Same-cycle drop and last release, at the ports and at the walk queues
+  longint n_same_handshake;
+  longint n_same_jobs;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if ((cmt_valid & cmt_ready) != '0 && (rel_valid & rel_ready) != '0) n_same_handshake++;
+      if (u_dut.u_release.drop_push && u_dut.u_release.rel_push) n_same_jobs++;
     end
   end
 
@@ -1068,6 +1118,89 @@ module tb_bufmgr;
     end
   endtask
 
+  // A frame is dropped mid-way while another frame's last copy is released, at
+  // offsets around the cycle in which both chains reach the walk queues.
+  task automatic test_drop_release();
+    int checked = 0;
+
+    set_vls(0, 0);
+    hold_egress = 1'b1;
+    wait (init_seen);
+    for (int copies = 1; copies <= 2; copies++) begin
+      for (int a_cells = 1; a_cells <= 3; a_cells++) begin
+        for (int b_cells = 0; b_cells <= 3; b_cells++) begin
+          for (int offset = -3; offset <= 4; offset++) begin
+            frame_c a;
+            frame_c b;
+            bit     refused;
+            longint start;
+
+            // Frame A queued on ports 1 and, for two copies, 2
+            a = new_frame(0);
+            a.length = a_cells * CELL_BYTES;
+            a.ncells = a_cells;
+            a.mask = (copies == 2) ? fl_pmask_t'(8'b0000_0110) : fl_pmask_t'(8'b0000_0010);
+            a.desc.length = LEN_W'(a.length);
+            live_frames++;
+            send_frame(0, a);
+            while (egress_q[1].size() == 0) @(posedge clk);
+            void'(egress_q[1].pop_front());
+            if (copies == 2) begin
+              void'(egress_q[2].pop_front());
+              release_copy(2, a);
+            end
+
+            // Frame B holds b_cells cells of a longer frame
+            b = new_frame(3);
+            b.length = (b_cells + 1) * CELL_BYTES;
+            b.ncells = b_cells + 1;
+            b.desc.length = LEN_W'(b.length);
+            live_frames++;
+            fill_frame(3, b, b_cells, refused);
+            if (refused) fail("directed frame refused a cell");
+
+            // Last release of A and the drop of B
+            @(posedge clk);
+            fork
+              begin
+                repeat ((offset < 0) ? -offset : 0) @(posedge clk);
+                release_copy(1, a);
+              end
+              begin
+                repeat ((offset > 0) ? offset : 0) @(posedge clk);
+                commit_frame(3, b, 1'b1);
+              end
+            join
+
+            // Every cell back, none twice
+            start = cyc;
+            while (pend_total != 0) begin
+              @(posedge clk);
+              if (cyc - start > DRAIN_LIMIT)
+                fail($sformatf(
+                     "%0d cells free, %0d held after the drop and release", free_cells, held_total
+                     ));
+            end
+            if (int'(free_cells) + held_total != NUM_CELLS)
+              fail($sformatf(
+                   "%0d free and %0d allocated after the drop and release", free_cells, held_total
+                   ));
+            foreach (cell_returning[c]) begin
+              if (cell_returning[c]) fail($sformatf("cell %0d never returned", c));
+            end
+            checked++;
+          end
+        end
+      end
+    end
+    drain();
+    $display(
+        "drop and release: %0d cases, %0d cells returned, %0d same-cycle handshakes, %0d same-cycle chain jobs",
+        checked, n_returns, n_same_handshake, n_same_jobs);
+    if (n_same_handshake < 12 || n_same_jobs < 12)
+      fail("drop and last release did not meet in the same cycle");
+  endtask
+
   // MAIN
   initial begin
     int seed;
@@ -1096,6 +1229,7 @@ module tb_bufmgr;
       end
       "reset_mid_traffic": test_reset_mid_traffic();
       "full_rate": test_full_rate();
+      "drop_release_same_cycle": test_drop_release();
       default: fail({"unknown test ", test_name});
     endcase
     probe_counters();
