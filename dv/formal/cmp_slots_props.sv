@@ -28,8 +28,8 @@ module fl_compress_props
   endfunction
 
   // ONE-EXPRESSION FORM FOR THE PROOF
-  // The unit carries the concurrent form of every check here but the stage
-  // check, under the names given with each.
+  // The unit checks all of these but the stage check in simulation, as the
+  // fault signals named with each, under its single assertion a_compress.
 `ifdef FORMAL
   logic init_r = 1'b1;
 
@@ -39,13 +39,13 @@ module fl_compress_props
     if (init_r) assume (!i_rst_n);
   end
 
-  // a_live_or_pending and a_proc_limit
+  // both_states and too_many
   f_live_or_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (live_r & pend_r) == '0);
   f_proc_limit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ones(NUM_SM'(live_r)) + ones(NUM_SM'(pend_r)) <= NUM_PROC);
 
-  // a_one_drain
+  // two_drains
   f_one_drain : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (drain_sel & (drain_sel - 1'b1)) == '0);
 
@@ -55,7 +55,7 @@ module fl_compress_props
   end
 
   for (genvar j = 0; j < NUM_PROC; j++) begin : g_slot
-    // a_open_free, a_join_room, a_count_memb
+    // open_busy, join_full, count_wrong
     f_open_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !open_sel[j] || (!live_r[j] && !pend_r[j]) || drain_sel[j]);
     f_join_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -63,7 +63,7 @@ module fl_compress_props
     f_count_memb : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !live_r[j] || cnt_r[j] == MEMB_CNT_W'(ones(memb_r[j])));
 
-    // a_opener_unique and a_key_unique
+    // opener_same and key_same
     for (genvar k = j + 1; k < NUM_PROC; k++) begin : g_pair
       f_opener_unique : assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !(live_r[j] && live_r[k]) || opener_r[j] != opener_r[k]);
@@ -78,11 +78,15 @@ module fl_compress_props
 
   // CONCURRENT FORM FOR SIMULATION
 `else
+  logic [2:0] stage_wrong;
+
   for (genvar s = 0; s < 3; s++) begin : g_stage
-    a_stage_bit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stage_rec[s] |-> stage_memb[s] == (NUM_SM'(1) << stage_bit[s]))
-    else $error("fl_compress: record in stage %0d without exactly its SM bit", s);
+    assign stage_wrong[s] = stage_rec[s] && stage_memb[s] != (NUM_SM'(1) << stage_bit[s]);
   end
+
+  a_stage_bit : assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_wrong == '0)
+  else $error("fl_compress: record in stage %0d without exactly its SM bit",
+              $sampled(stage_wrong[0]) ? 0 : $sampled(stage_wrong[1]) ? 1 : 2);
 `endif
 
 endmodule

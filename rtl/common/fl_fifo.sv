@@ -1,25 +1,25 @@
 // Show-ahead FIFO in flops.
 module fl_fifo #(
-  parameter int DEPTH = 4,
-  parameter int WIDTH = 8,
-  localparam int AW = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-  localparam int CW = $clog2(DEPTH + 1)
+    parameter int DEPTH = 4,
+    parameter int WIDTH = 8,
+    localparam int AW = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int CW = $clog2(DEPTH + 1)
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  logic             i_push,
-  input  logic [WIDTH-1:0] i_data,
-  input  logic             i_pop,
-  output logic [WIDTH-1:0] o_data,
-  output logic             o_full,
-  output logic             o_empty,
-  output logic [CW-1:0]    o_count
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_push,
+    input  logic [WIDTH-1:0] i_data,
+    input  logic             i_pop,
+    output logic [WIDTH-1:0] o_data,
+    output logic             o_full,
+    output logic             o_empty,
+    output logic [   CW-1:0] o_count
 );
 
-  logic [WIDTH-1:0] mem_r[DEPTH];
-  logic [AW-1:0]    wr_ptr_r;
-  logic [AW-1:0]    rd_ptr_r;
-  logic [CW-1:0]    count_r;
+  logic [WIDTH-1:0] mem_r    [DEPTH];
+  logic [   AW-1:0] wr_ptr_r;
+  logic [   AW-1:0] rd_ptr_r;
+  logic [   CW-1:0] count_r;
   logic             push;
   logic             pop;
 
@@ -57,10 +57,16 @@ module fl_fifo #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full)
-  else $error("fl_fifo: push while full");
-  a_no_underflow : assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty)
-  else $error("fl_fifo: pop while empty");
+  logic overflow;
+  logic underflow;
+
+  assign overflow  = i_push && o_full;
+  assign underflow = i_pop && o_empty;
+
+  // Both checks share one assertion to keep the simulation cost of this widely used FIFO down.
+  a_no_overflow_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !overflow && !underflow)
+  else $error("fl_fifo: %s", $sampled(overflow) ? "push while full" : "pop while empty");
 `endif
 
 endmodule

@@ -1,15 +1,15 @@
 // Round-robin arbiter; the pointer moves past the winner when the grant is taken.
 module fl_rr_arb #(
-  parameter int N = 8,
-  localparam int IW = (N > 1) ? $clog2(N) : 1
+    parameter  int N  = 8,
+    localparam int IW = (N > 1) ? $clog2(N) : 1
 ) (
-  input  logic          i_clk,
-  input  logic          i_rst_n,
-  input  logic [N-1:0]  i_req,
-  input  logic          i_take,
-  output logic [N-1:0]  o_grant,
-  output logic [IW-1:0] o_grant_idx,
-  output logic          o_valid
+    input  logic          i_clk,
+    input  logic          i_rst_n,
+    input  logic [ N-1:0] i_req,
+    input  logic          i_take,
+    output logic [ N-1:0] o_grant,
+    output logic [IW-1:0] o_grant_idx,
+    output logic          o_valid
 );
 
   logic [IW-1:0] ptr_r;
@@ -44,10 +44,15 @@ module fl_rr_arb #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_onehot : assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant))
-  else $error("fl_rr_arb: grant not one-hot");
-  a_grant_req : assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_req) == '0)
-  else $error("fl_rr_arb: grant without request");
+  logic several;
+  logic unrequested;
+
+  assign several     = !$onehot0(o_grant);
+  assign unrequested = (o_grant & ~i_req) != '0;
+
+  a_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !several && !unrequested)
+  else $error("fl_rr_arb: %s", $sampled(several) ? "grant not one-hot" : "grant without request");
 `endif
 
 endmodule

@@ -111,12 +111,18 @@ module fl_cmp_fta
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_count_nonzero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_pcf.count != '0)
-  else $error("fl_cmp_fta: process with no point");
-  a_pair_ordered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[0] |-> low_r <= high_r)
-  else $error("fl_cmp_fta: s[d] above s[k-1-d]");
+  logic no_point;
+  logic pair_swapped;
+
+  assign no_point = i_valid && (i_pcf.count == '0);
+  assign pair_swapped = valid_r[0] && (low_r > high_r);
+
+  a_fta :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !no_point && !pair_swapped)
+  else begin
+    if ($sampled(no_point)) $error("fl_cmp_fta: process with no point");
+    if ($sampled(pair_swapped)) $error("fl_cmp_fta: s[d] above s[k-1-d]");
+  end
 `endif
 
 endmodule

@@ -62,10 +62,11 @@ module fl_cmp_sorter #(
         ((elem & ~(2 * span - 1)) == ((elem + gap) & ~(2 * span - 1)));
   endfunction
 
-  logic [ LEVELS:0]            valid_r;
-  logic [  NUM-1:0][WIDTH-1:0] data_r   [LEVELS+1];
-  logic [TAG_W-1:0]            tag_r    [LEVELS+1];
-  logic [  NUM-1:0][WIDTH-1:0] level_out[  LEVELS];
+  // Stage registers are packed so that synthesis sees flops, not a memory
+  logic [  LEVELS:0]                       valid_r;
+  logic [  LEVELS:0][  NUM-1:0][WIDTH-1:0] data_r;
+  logic [  LEVELS:0][TAG_W-1:0]            tag_r;
+  logic [LEVELS-1:0][  NUM-1:0][WIDTH-1:0] level_out;
 
   // VALID PIPELINE
   always_ff @(posedge i_clk) begin
@@ -76,10 +77,10 @@ module fl_cmp_sorter #(
     end
   end
 
-  // INPUT STAGE
+  // STAGE REGISTERS
   always_ff @(posedge i_clk) begin
-    data_r[0] <= i_data;
-    tag_r[0]  <= i_tag;
+    data_r <= {level_out, i_data};
+    tag_r  <= {tag_r[LEVELS-1:0], i_tag};
   end
 
   // COMPARE-EXCHANGE LEVELS
@@ -101,11 +102,6 @@ module fl_cmp_sorter #(
         assign level_out[lv][e] = data_r[lv][e];
       end
     end
-
-    always_ff @(posedge i_clk) begin
-      data_r[lv+1] <= level_out[lv];
-      tag_r[lv+1]  <= tag_r[lv];
-    end
   end
 
   assign o_valid = valid_r[LEVELS];
@@ -114,11 +110,24 @@ module fl_cmp_sorter #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  for (genvar e = 0; e + 1 < NUM; e++) begin : g_sorted
-    a_sorted :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_data[e] <= o_data[e+1])
-    else $error("fl_cmp_sorter: output %0d out of order", e);
+  function automatic int first_clear(logic [NUM-2:0] bits);
+    for (int e = 0; e < NUM - 1; e++) begin
+      if (!bits[e]) begin
+        return e;
+      end
+    end
+    return -1;
+  endfunction
+
+  logic [NUM-2:0] in_order;
+
+  for (genvar e = 0; e + 1 < NUM; e++) begin : g_in_order
+    assign in_order[e] = o_data[e] <= o_data[e+1];
   end
+
+  a_sorted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> &in_order)
+  else $error("fl_cmp_sorter: output %0d out of order", first_clear($sampled(in_order)));
 `endif
 
 endmodule

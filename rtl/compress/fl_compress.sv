@@ -386,50 +386,62 @@ module fl_compress
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_live_or_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (live_r & pend_r) == '0)
-  else $error("fl_compress: slot both live and pending");
-  a_proc_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
-      live_r
-  ) + $countones(
-      pend_r
-  ) <= NUM_PROC)
-  else $error("fl_compress: more than %0d processes", NUM_PROC);
-  a_one_drain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(drain_sel))
-  else $error("fl_compress: two slots enter the sorter");
-  a_count_popcount :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_cmp_valid |-> o_cmp.count == MEMB_CNT_W'($countones(
-      o_cmp.membership
-  )))
-  else $error("fl_compress: count differs from membership");
+  // Every rule is a fault signal, and all of them share the single assertion at the end to
+  // keep the simulation cost down.
+  function automatic int lowest_index(logic [NUM_PROC-1:0] bits);
+    for (int j = 0; j < NUM_PROC; j++) begin
+      if (bits[j]) begin
+        return j;
+      end
+    end
+    return -1;
+  endfunction
 
-  for (genvar j = 0; j < NUM_PROC; j++) begin : g_slot_checks
-    a_open_free :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        open_sel[j] |-> (!live_r[j] && !pend_r[j]) || drain_sel[j])
-    else $error("fl_compress: slot %0d opened while busy", j);
-    a_join_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        join_pt[j] |-> cnt_r[j] < MEMB_CNT_W'(NUM_PTS))
-    else $error("fl_compress: slot %0d full", j);
-    a_count_memb :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        live_r[j] |-> cnt_r[j] == MEMB_CNT_W'($countones(
-        memb_r[j]
-    )))
-    else $error("fl_compress: slot %0d count differs from membership", j);
-    for (genvar k = j + 1; k < NUM_PROC; k++) begin : g_pair
-      a_opener_unique :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          live_r[j] && live_r[k] |-> opener_r[j] != opener_r[k])
-      else $error("fl_compress: slots %0d and %0d opened by one bit", j, k);
-      a_key_unique :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          live_r[j] && live_r[k] |-> key_r[j] != key_r[k])
-      else $error("fl_compress: slots %0d and %0d collect one key", j, k);
+  // Slot j of the first pair (j, k) that is set
+  function automatic int pair_low(logic [NUM_PROC-1:0][NUM_PROC-1:0] pairs);
+    for (int j = 0; j < NUM_PROC; j++) begin
+      if (pairs[j] != '0) begin
+        return j;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int pair_high(logic [NUM_PROC-1:0][NUM_PROC-1:0] pairs);
+    for (int j = 0; j < NUM_PROC; j++) begin
+      if (pairs[j] != '0) begin
+        return lowest_index(pairs[j]);
+      end
+    end
+    return -1;
+  endfunction
+
+  logic                              both_states;
+  logic                              too_many;
+  logic                              two_drains;
+  logic                              count_out;
+  logic [NUM_PROC-1:0]               open_busy;
+  logic [NUM_PROC-1:0]               join_full;
+  logic [NUM_PROC-1:0]               count_wrong;
+  logic [NUM_PROC-1:0][NUM_PROC-1:0] opener_same;  // [j][k], k above j
+  logic [NUM_PROC-1:0][NUM_PROC-1:0] key_same;
+
+  assign both_states = (live_r & pend_r) != '0;
+  assign too_many = $countones(live_r) + $countones(pend_r) > NUM_PROC;
+  assign two_drains = !$onehot0(drain_sel);
+  assign count_out = o_cmp_valid && (o_cmp.count != MEMB_CNT_W'($countones(o_cmp.membership)));
+
+  always_comb begin
+    opener_same = '0;
+    key_same    = '0;
+    for (int j = 0; j < NUM_PROC; j++) begin
+      open_busy[j]   = open_sel[j] && (live_r[j] || pend_r[j]) && !drain_sel[j];
+      join_full[j]   = join_pt[j] && (cnt_r[j] >= MEMB_CNT_W'(NUM_PTS));
+      count_wrong[j] = live_r[j] && (cnt_r[j] != MEMB_CNT_W'($countones(memb_r[j])));
+      for (int k = j + 1; k < NUM_PROC; k++) begin
+        opener_same[j][k] = live_r[j] && live_r[k] && (opener_r[j] == opener_r[k]);
+        key_same[j][k]    = live_r[j] && live_r[k] && (key_r[j] == key_r[k]);
+      end
     end
   end
 
@@ -446,10 +458,9 @@ module fl_compress
     end
   end
 
-  a_tp_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      e0_rec_r && last_tp_valid |-> e0_r.tp >= last_tp)
-  else $error("fl_compress: record out of permanence order");
+  logic tp_back;
+
+  assign tp_back = e0_rec_r && last_tp_valid && (e0_r.tp < last_tp);
 
   // FTA bound, checked against the unsorted points of each process
   typedef struct packed {
@@ -508,9 +519,43 @@ module fl_compress
     end
   end
 
-  a_fta_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bound_check_r |-> bound_ok_r)
-  else $error("fl_compress: compressed correction outside the (f+1)-th points");
+  logic bound_missed;
+
+  assign bound_missed = bound_check_r && !bound_ok_r;
+
+  a_compress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(both_states || too_many || two_drains || count_out || (open_busy != '0) ||
+      (join_full != '0) || (count_wrong != '0) || (opener_same != '0) || (key_same != '0) ||
+      tp_back || bound_missed))
+  else begin
+    if ($sampled(both_states)) $error("fl_compress: slot both live and pending");
+    if ($sampled(too_many)) $error("fl_compress: more than %0d processes", NUM_PROC);
+    if ($sampled(two_drains)) $error("fl_compress: two slots enter the sorter");
+    if ($sampled(count_out)) $error("fl_compress: count differs from membership");
+    if ($sampled(open_busy) != '0) begin
+      $error("fl_compress: slot %0d opened while busy", lowest_index($sampled(open_busy)));
+    end
+    if ($sampled(join_full) != '0) begin
+      $error("fl_compress: slot %0d full", lowest_index($sampled(join_full)));
+    end
+    if ($sampled(count_wrong) != '0) begin
+      $error("fl_compress: slot %0d count differs from membership", lowest_index(
+             $sampled(count_wrong)));
+    end
+    if ($sampled(opener_same) != '0) begin
+      $error("fl_compress: slots %0d and %0d opened by one bit", pair_low($sampled(opener_same)),
+             pair_high($sampled(opener_same)));
+    end
+    if ($sampled(key_same) != '0) begin
+      $error("fl_compress: slots %0d and %0d collect one key", pair_low($sampled(key_same)),
+             pair_high($sampled(key_same)));
+    end
+    if ($sampled(tp_back)) $error("fl_compress: record out of permanence order");
+    if ($sampled(bound_missed)) begin
+      $error("fl_compress: compressed correction outside the (f+1)-th points");
+    end
+  end
 `endif
 
 endmodule

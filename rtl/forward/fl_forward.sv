@@ -184,33 +184,45 @@ module fl_forward
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_tbl_done_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_done |-> i_tbl_valid)
-  else $error("fl_forward: table done without a request");
+  // Multi-cycle rules use registers of their own, so that every rule fits one single-cycle
+  // assertion.
+  logic        tbl_open_r;
+  logic        tbl_done_last_r;
+  fl_tbl_req_t tbl_held_r;
+  logic        init_done_last_r;
 
-  a_tbl_stable :
+  always_ff @(posedge i_clk) begin
+    tbl_open_r <= i_rst_n && i_tbl_valid && !o_tbl_done;
+    tbl_done_last_r <= i_rst_n && o_tbl_done;
+    init_done_last_r <= i_rst_n && init_done_r;
+    tbl_held_r <= i_tbl;
+  end
+
+  logic done_unasked;
+  logic tbl_moved;
+  logic tbl_kept;
+  logic tbl_starved;
+  logic sweep_access;
+  logic init_lost;
+
+  assign done_unasked = o_tbl_done && !i_tbl_valid;
+  assign tbl_moved = tbl_open_r && (!i_tbl_valid || (i_tbl != tbl_held_r));
+  assign tbl_kept = tbl_done_last_r && i_tbl_valid;
+  assign tbl_starved = tbl_prio && !tbl_go;
+  assign sweep_access = !init_done_r && ((o_lkup_ready != '0) || (o_chk_ready != '0) || tbl_go);
+  assign init_lost = init_done_last_r && !init_done_r;
+
+  a_forward :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_tbl_valid && !o_tbl_done |=> i_tbl_valid && $stable(
-      i_tbl
-  ))
-  else $error("fl_forward: table request changed before done");
-
-  a_tbl_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_done |=> !i_tbl_valid)
-  else $error("fl_forward: table request not dropped after done");
-
-  a_tbl_prio :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tbl_prio |-> tbl_go)
-  else $error("fl_forward: table access starved past its limit");
-
-  a_no_access_in_sweep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !init_done_r |-> o_lkup_ready == '0 && o_chk_ready == '0 && !tbl_go)
-  else $error("fl_forward: access accepted during the sweep");
-
-  a_init_stays :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_done_r |=> init_done_r)
-  else $error("fl_forward: init done dropped without a reset");
+    !(done_unasked || tbl_moved || tbl_kept || tbl_starved || sweep_access || init_lost))
+  else begin
+    if ($sampled(done_unasked)) $error("fl_forward: table done without a request");
+    if ($sampled(tbl_moved)) $error("fl_forward: table request changed before done");
+    if ($sampled(tbl_kept)) $error("fl_forward: table request not dropped after done");
+    if ($sampled(tbl_starved)) $error("fl_forward: table access starved past its limit");
+    if ($sampled(sweep_access)) $error("fl_forward: access accepted during the sweep");
+    if ($sampled(init_lost)) $error("fl_forward: init done dropped without a reset");
+  end
 `endif
 
 endmodule

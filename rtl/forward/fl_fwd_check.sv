@@ -314,46 +314,71 @@ module fl_fwd_check
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_grant_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_chk_ready))
-  else $error("fl_fwd_check: check grant not one-hot");
+  // Stalled checks are compared with a copy taken when the stall began, so that every port
+  // and rule fits one single-cycle assertion.
+  function automatic int lowest_index(logic [NUM_PORTS-1:0] bits);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (bits[p]) begin
+        return p;
+      end
+    end
+    return -1;
+  endfunction
 
-  a_rsp_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_chk_rsp_valid))
-  else $error("fl_fwd_check: more than one response in a cycle");
+  logic        [NUM_PORTS-1:0] stall_r;
+  fl_chk_req_t [NUM_PORTS-1:0] held_r;
+  logic        [NUM_PORTS-1:0] moved;
 
-  a_one_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_chk_ready & pending_r) == '0)
-  else $error("fl_fwd_check: second check accepted while one is in flight");
-
-  a_rsp_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_chk_rsp_valid & ~pending_r) == '0)
-  else $error("fl_fwd_check: response without a check in flight");
-
-  a_slot_ram_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {slot_init, s1_tt, i_slot_tbl_en}
-  ))
-  else $error("fl_fwd_check: slot-timing port used twice in a cycle");
-
-  a_pol_ram_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {pol_init, s1_rc, i_pol_tbl_en}
-  ))
-  else $error("fl_fwd_check: policer configuration port used twice in a cycle");
-
-  a_no_grant_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_hold -> o_chk_ready == '0) && (i_hold_tt -> !o_slot_claim) && (i_hold_rc -> !o_pol_claim))
-  else $error("fl_fwd_check: check accepted while held");
+  always_ff @(posedge i_clk) begin
+    stall_r <= {NUM_PORTS{i_rst_n}} & i_chk_valid & ~o_chk_ready;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (i_chk_valid[p] && !o_chk_ready[p]) begin
+        held_r[p] <= i_chk[p];
+      end
+    end
+  end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    a_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_chk_valid[p] && !o_chk_ready[p] |=> i_chk_valid[p] && $stable(
-        i_chk[p]
-    ))
-    else $error("fl_fwd_check: check of port %0d changed while stalled", p);
+    assign moved[p] = stall_r[p] && (!i_chk_valid[p] || (i_chk[p] != held_r[p]));
+  end
+
+  logic grant_several;
+  logic rsp_several;
+  logic grant_twice;
+  logic rsp_unasked;
+  logic slot_ram_twice;
+  logic pol_ram_twice;
+  logic grant_held;
+
+  assign grant_several = !$onehot0(o_chk_ready);
+  assign rsp_several = !$onehot0(o_chk_rsp_valid);
+  assign grant_twice = (o_chk_ready & pending_r) != '0;
+  assign rsp_unasked = (o_chk_rsp_valid & ~pending_r) != '0;
+  assign slot_ram_twice = !$onehot0({slot_init, s1_tt, i_slot_tbl_en});
+  assign pol_ram_twice = !$onehot0({pol_init, s1_rc, i_pol_tbl_en});
+  assign grant_held = (i_hold && (o_chk_ready != '0)) || (i_hold_tt && o_slot_claim) ||
+      (i_hold_rc && o_pol_claim);
+
+  a_check :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(grant_several || rsp_several || grant_twice || rsp_unasked || slot_ram_twice ||
+      pol_ram_twice || grant_held || (moved != '0)))
+  else begin
+    if ($sampled(grant_several)) $error("fl_fwd_check: check grant not one-hot");
+    if ($sampled(rsp_several)) $error("fl_fwd_check: more than one response in a cycle");
+    if ($sampled(grant_twice)) begin
+      $error("fl_fwd_check: second check accepted while one is in flight");
+    end
+    if ($sampled(rsp_unasked)) $error("fl_fwd_check: response without a check in flight");
+    if ($sampled(slot_ram_twice)) $error("fl_fwd_check: slot-timing port used twice in a cycle");
+    if ($sampled(pol_ram_twice)) begin
+      $error("fl_fwd_check: policer configuration port used twice in a cycle");
+    end
+    if ($sampled(grant_held)) $error("fl_fwd_check: check accepted while held");
+    if ($sampled(moved) != '0) begin
+      $error("fl_fwd_check: check of port %0d changed while stalled", lowest_index($sampled(moved)
+             ));
+    end
   end
 `endif
 

@@ -171,39 +171,61 @@ module fl_fwd_lookup
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_grant_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_lkup_ready))
-  else $error("fl_fwd_lookup: lookup grant not one-hot");
+  // Stalled lookups are compared with a copy taken when the stall began, so that every port
+  // and rule fits one single-cycle assertion.
+  function automatic int lowest_index(logic [NUM_PORTS-1:0] bits);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (bits[p]) begin
+        return p;
+      end
+    end
+    return -1;
+  endfunction
 
-  a_rsp_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_lkup_rsp_valid))
-  else $error("fl_fwd_lookup: more than one response in a cycle");
+  logic [NUM_PORTS-1:0]              stall_r;
+  logic [NUM_PORTS-1:0][VL_ID_W-1:0] held_r;
+  logic [NUM_PORTS-1:0]              moved;
 
-  a_one_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_lkup_ready & pending_r) == '0)
-  else $error("fl_fwd_lookup: second lookup accepted while one is in flight");
-
-  a_rsp_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_lkup_rsp_valid & ~pending_r) == '0)
-  else $error("fl_fwd_lookup: response without a lookup in flight");
-
-  a_ram_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {i_init_we, read_valid_r, i_tbl_en}
-  ))
-  else $error("fl_fwd_lookup: VL table port used twice in a cycle");
-
-  a_no_grant_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |-> o_lkup_ready == '0)
-  else $error("fl_fwd_lookup: lookup accepted while held");
+  always_ff @(posedge i_clk) begin
+    stall_r <= {NUM_PORTS{i_rst_n}} & i_lkup_valid & ~o_lkup_ready;
+    held_r  <= i_lkup_vl_id;
+  end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    a_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_lkup_valid[p] && !o_lkup_ready[p] |=> i_lkup_valid[p] && $stable(
-        i_lkup_vl_id[p]
-    ))
-    else $error("fl_fwd_lookup: lookup of port %0d changed while stalled", p);
+    assign moved[p] = stall_r[p] && (!i_lkup_valid[p] || (i_lkup_vl_id[p] != held_r[p]));
+  end
+
+  logic grant_several;
+  logic rsp_several;
+  logic grant_twice;
+  logic rsp_unasked;
+  logic ram_twice;
+  logic grant_held;
+
+  assign grant_several = !$onehot0(o_lkup_ready);
+  assign rsp_several = !$onehot0(o_lkup_rsp_valid);
+  assign grant_twice = (o_lkup_ready & pending_r) != '0;
+  assign rsp_unasked = (o_lkup_rsp_valid & ~pending_r) != '0;
+  assign ram_twice = !$onehot0({i_init_we, read_valid_r, i_tbl_en});
+  assign grant_held = i_hold && (o_lkup_ready != '0);
+
+  a_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(grant_several || rsp_several || grant_twice || rsp_unasked || ram_twice || grant_held ||
+      (moved != '0)))
+  else begin
+    if ($sampled(grant_several)) $error("fl_fwd_lookup: lookup grant not one-hot");
+    if ($sampled(rsp_several)) $error("fl_fwd_lookup: more than one response in a cycle");
+    if ($sampled(grant_twice)) begin
+      $error("fl_fwd_lookup: second lookup accepted while one is in flight");
+    end
+    if ($sampled(rsp_unasked)) $error("fl_fwd_lookup: response without a lookup in flight");
+    if ($sampled(ram_twice)) $error("fl_fwd_lookup: VL table port used twice in a cycle");
+    if ($sampled(grant_held)) $error("fl_fwd_lookup: lookup accepted while held");
+    if ($sampled(moved) != '0) begin
+      $error("fl_fwd_lookup: lookup of port %0d changed while stalled", lowest_index(
+             $sampled(moved)));
+    end
   end
 `endif
 

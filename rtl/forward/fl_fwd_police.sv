@@ -197,23 +197,33 @@ module fl_fwd_police
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_write_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_init_we && s5_valid_r))
-  else $error("fl_fwd_police: TAT write port used twice in a cycle");
+  // A conforming frame leaves TAT above its own arrival time. Stage 4 is kept for that
+  // rule, so that it is checked in stage 5 by the single assertion of the module.
+  logic            advance_due_r;
+  logic [NS_W-1:0] advance_time_r;
+  logic            advance_free_r;  // zero increment
 
-  a_no_op_in_sweep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_init_we && i_valid))
-  else $error("fl_fwd_police: policer operation during the sweep");
+  always_ff @(posedge i_clk) begin
+    advance_due_r  <= i_rst_n && s4_valid_r && within_bound;
+    advance_time_r <= s4_time_r;
+    advance_free_r <= (s4_incr_r == '0);
+  end
 
-  // A conforming frame leaves TAT above its own arrival time.
-  a_tat_advances :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s4_valid_r && within_bound |=> s5_tat_r > $past(
-      s4_time_r
-  ) || $past(
-      s4_incr_r
-  ) == '0)
-  else $error("fl_fwd_police: conforming update did not advance TAT");
+  logic write_twice;
+  logic sweep_op;
+  logic tat_stuck;
+
+  assign write_twice = i_init_we && s5_valid_r;
+  assign sweep_op = i_init_we && i_valid;
+  assign tat_stuck = advance_due_r && !(s5_tat_r > advance_time_r) && !advance_free_r;
+
+  a_police :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_twice || sweep_op || tat_stuck))
+  else begin
+    if ($sampled(write_twice)) $error("fl_fwd_police: TAT write port used twice in a cycle");
+    if ($sampled(sweep_op)) $error("fl_fwd_police: policer operation during the sweep");
+    if ($sampled(tat_stuck)) $error("fl_fwd_police: conforming update did not advance TAT");
+  end
 `endif
 
 endmodule

@@ -354,33 +354,43 @@ module fl_ing_parse
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_one_lookup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(lkup_valid_r && lkup_out_r))
-  else $error("fl_ing_parse: more than one lookup outstanding");
+  // The stall check compares with a copy taken when the stall began, so that every check
+  // fits one single-cycle assertion.
+  logic               lkup_stall_r;
+  logic [VL_ID_W-1:0] lkup_held_r;
 
-  a_lookup_stable :
+  always_ff @(posedge i_clk) begin
+    lkup_stall_r <= i_rst_n && o_lkup_valid && !i_lkup_ready;
+    if (o_lkup_valid && !i_lkup_ready) begin
+      lkup_held_r <= o_lkup_vl_id;
+    end
+  end
+
+  logic lookup_twice;
+  logic lookup_moved;
+  logic lookup_unasked;
+  logic vl_over;
+  logic word_over;
+  logic frame_over;
+
+  assign lookup_twice = lkup_valid_r && lkup_out_r;
+  assign lookup_moved = lkup_stall_r && (!o_lkup_valid || (o_lkup_vl_id != lkup_held_r));
+  assign lookup_unasked = i_lkup_rsp_valid && !(lkup_out_r || (lkup_valid_r && i_lkup_ready));
+  assign vl_over = i_lkup_rsp_valid && vl_full;
+  assign word_over = o_word_push && i_word_full;
+  assign frame_over = o_frame_push && i_frame_full;
+
+  a_parse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_lkup_valid && !i_lkup_ready |=> o_lkup_valid && $stable(
-      o_lkup_vl_id
-  ))
-  else $error("fl_ing_parse: lookup request changed while stalled");
-
-  a_lookup_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_lkup_rsp_valid |-> lkup_out_r || (lkup_valid_r && i_lkup_ready))
-  else $error("fl_ing_parse: lookup response without a request");
-
-  a_vl_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lkup_rsp_valid |-> !vl_full)
-  else $error("fl_ing_parse: lookup result FIFO overflow");
-
-  a_word_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_word_push |-> !i_word_full)
-  else $error("fl_ing_parse: word FIFO overflow");
-
-  a_frame_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_frame_push |-> !i_frame_full)
-  else $error("fl_ing_parse: frame FIFO overflow");
+    !(lookup_twice || lookup_moved || lookup_unasked || vl_over || word_over || frame_over))
+  else begin
+    if ($sampled(lookup_twice)) $error("fl_ing_parse: more than one lookup outstanding");
+    if ($sampled(lookup_moved)) $error("fl_ing_parse: lookup request changed while stalled");
+    if ($sampled(lookup_unasked)) $error("fl_ing_parse: lookup response without a request");
+    if ($sampled(vl_over)) $error("fl_ing_parse: lookup result FIFO overflow");
+    if ($sampled(word_over)) $error("fl_ing_parse: word FIFO overflow");
+    if ($sampled(frame_over)) $error("fl_ing_parse: frame FIFO overflow");
+  end
 `endif
 
 endmodule

@@ -137,24 +137,28 @@ module fl_ing_stage
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_no_overflow :
+  logic stage_over;
+  logic stage_under;
+  logic out_over;
+  logic count_wrong;
+
+  assign stage_over = accept && (occupancy_r >= STAGE_CNT_W'(STAGE_DEPTH));
+  assign stage_under = i_beat_pop && !o_beat_valid;
+  assign out_over = rd_pending_r && out_full;
+  assign count_wrong = occupancy_r !=
+      ram_count_r + STAGE_CNT_W'(rd_pending_r) + STAGE_CNT_W'(out_count);
+
+  a_stage :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept |-> occupancy_r < STAGE_CNT_W'(STAGE_DEPTH))
-  else $error("fl_ing_stage: staging FIFO overflow");
+    !(stage_over || stage_under || out_over || count_wrong))
+  else begin
+    if ($sampled(stage_over)) $error("fl_ing_stage: staging FIFO overflow");
+    if ($sampled(stage_under)) $error("fl_ing_stage: pop while empty");
+    if ($sampled(out_over)) $error("fl_ing_stage: output FIFO has no room for read data");
+    if ($sampled(count_wrong)) $error("fl_ing_stage: occupancy out of step");
+  end
 
-  a_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_pop |-> o_beat_valid)
-  else $error("fl_ing_stage: pop while empty");
-
-  a_out_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_pending_r |-> !out_full)
-  else $error("fl_ing_stage: output FIFO has no room for read data");
-
-  a_count_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    occupancy_r == ram_count_r + STAGE_CNT_W'(rd_pending_r) + STAGE_CNT_W'(out_count))
-  else $error("fl_ing_stage: occupancy out of step");
-
+  // Checked in reset too, so it cannot share the assertion above
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n || !i_init_done |-> !o_rx_tready)
   else $error("fl_ing_stage: ready during reset or initialization");

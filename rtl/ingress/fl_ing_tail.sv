@@ -268,62 +268,78 @@ module fl_ing_tail
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic committed;
-  logic consumed;
+  // Multi-cycle checks use registers of their own, so that every check fits one single-cycle
+  // assertion.
+  logic        chk_stall_r;
+  fl_chk_req_t chk_held_r;
+  logic        cmt_stall_r;
+  fl_commit_t  cmt_held_r;
+  logic        pcf_stall_r;
+  fl_pcf_rec_t pcf_held_r;
+  logic        release_due_r;
+
+  logic        committed;
+  logic        consumed;
 
   assign committed = finish && holds_cells && !dropped;
   assign consumed  = finish && !holds_cells && !dropped;
 
-  a_one_check :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(chk_valid_r && chk_out_r))
-  else $error("fl_ing_tail: more than one check outstanding");
+  always_ff @(posedge i_clk) begin
+    chk_stall_r   <= i_rst_n && o_chk_valid && !i_chk_ready;
+    cmt_stall_r   <= i_rst_n && o_cmt_valid && !i_cmt_ready;
+    pcf_stall_r   <= i_rst_n && o_pcf_valid && !i_pcf_ready;
+    release_due_r <= i_rst_n && finish && dropped && holds_cells;
+    if (o_chk_valid && !i_chk_ready) begin
+      chk_held_r <= o_chk;
+    end
+    if (o_cmt_valid && !i_cmt_ready) begin
+      cmt_held_r <= o_cmt;
+    end
+    if (o_pcf_valid && !i_pcf_ready) begin
+      pcf_held_r <= o_pcf;
+    end
+  end
 
-  a_check_stable :
+  logic check_twice;
+  logic check_moved;
+  logic check_unasked;
+  logic commit_moved;
+  logic record_moved;
+  logic fate_wrong;
+  logic release_missed;
+  logic check_wrong;
+  logic cells_wrong;
+
+  assign check_twice = chk_valid_r && chk_out_r;
+  assign check_moved = chk_stall_r && (!o_chk_valid || (o_chk != chk_held_r));
+  assign check_unasked = i_chk_rsp_valid && !((state_r == T_CHECK) && (chk_out_r || chk_fire));
+  assign commit_moved = cmt_stall_r && (!o_cmt_valid || (o_cmt != cmt_held_r));
+  assign record_moved = pcf_stall_r && (!o_pcf_valid || (o_pcf != pcf_held_r));
+  assign fate_wrong = finish && !$onehot({committed, dropped, consumed});
+  assign release_missed = release_due_r && !(o_cmt_valid && o_cmt.drop && o_drop.valid);
+  assign check_wrong = check_start && (chk_valid_r || chk_out_r || (early_reason != DROP_NONE));
+  assign cells_wrong = (state_r != T_IDLE) && holds_cells &&
+      !(i_store.vl.hit && (i_store.vl.dest_mask != '0));
+
+  a_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_chk_valid && !i_chk_ready |=> o_chk_valid && $stable(
-      o_chk
-  ))
-  else $error("fl_ing_tail: check request changed while stalled");
-
-  a_check_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_chk_rsp_valid |-> (state_r == T_CHECK) && (chk_out_r || chk_fire))
-  else $error("fl_ing_tail: check response without a request");
-
-  a_commit_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cmt_valid && !i_cmt_ready |=> o_cmt_valid && $stable(
-      o_cmt
-  ))
-  else $error("fl_ing_tail: commit changed while stalled");
-
-  a_record_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pcf_valid && !i_pcf_ready |=> o_pcf_valid && $stable(
-      o_pcf
-  ))
-  else $error("fl_ing_tail: PCF record changed while stalled");
-
-  a_one_fate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) finish |-> $onehot(
-      {committed, dropped, consumed}
-  ))
-  else $error("fl_ing_tail: frame without exactly one fate");
-
-  a_dropped_frame_released :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    finish && dropped && holds_cells |=> o_cmt_valid && o_cmt.drop && o_drop.valid)
-  else $error("fl_ing_tail: dropped frame kept its cells or missed its event");
-
-  a_check_only_alive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    check_start |-> !chk_valid_r && !chk_out_r && (early_reason == DROP_NONE))
-  else $error("fl_ing_tail: check sent for a dropped frame or while one is out");
-
-  a_cells_only_forwarded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r != T_IDLE) && holds_cells |-> i_store.vl.hit && (i_store.vl.dest_mask != '0))
-  else $error("fl_ing_tail: cells held by a frame that is not forwarded");
+    !(check_twice || check_moved || check_unasked || commit_moved || record_moved ||
+      fate_wrong || release_missed || check_wrong || cells_wrong))
+  else begin
+    if ($sampled(check_twice)) $error("fl_ing_tail: more than one check outstanding");
+    if ($sampled(check_moved)) $error("fl_ing_tail: check request changed while stalled");
+    if ($sampled(check_unasked)) $error("fl_ing_tail: check response without a request");
+    if ($sampled(commit_moved)) $error("fl_ing_tail: commit changed while stalled");
+    if ($sampled(record_moved)) $error("fl_ing_tail: PCF record changed while stalled");
+    if ($sampled(fate_wrong)) $error("fl_ing_tail: frame without exactly one fate");
+    if ($sampled(release_missed)) begin
+      $error("fl_ing_tail: dropped frame kept its cells or missed its event");
+    end
+    if ($sampled(check_wrong)) begin
+      $error("fl_ing_tail: check sent for a dropped frame or while one is out");
+    end
+    if ($sampled(cells_wrong)) $error("fl_ing_tail: cells held by a frame that is not forwarded");
+  end
 `endif
 
 endmodule

@@ -46,7 +46,6 @@ module fl_ing_write
   write_state_e                           state_r;
   write_state_e                           state_nxt;
   fl_ing_vl_t                             vl_r;
-  fl_ing_vl_t                             vl_nxt;
   logic                                   refused_r;
   logic                                   refused_nxt;
   logic          [            DROP_W-1:0] refuse_reason_r;
@@ -62,12 +61,14 @@ module fl_ing_write
   logic                                   alloc_valid_r;
   logic                                   alloc_valid_nxt;
   fl_alloc_req_t                          alloc_r;
-  fl_alloc_req_t                          alloc_nxt;
   logic                                   alloc_out_r;
   logic                                   result_valid_r;
   fl_ing_store_t                          result_r;
 
   fl_ing_vl_t                             vl_none;
+  logic                                   vl_load;
+  logic                                   alloc_start;
+  logic                                   alloc_more;
   logic                                   alloc_fire;
   logic                                   frame_done;
   logic                                   result_push;
@@ -89,46 +90,35 @@ module fl_ing_write
   // result is held until the queue has drained, and the next frame may allocate meanwhile but
   // writes nothing, so a commit never overtakes its data.
   always_comb begin
-    state_nxt           = state_r;
-    vl_nxt              = vl_r;
-    refused_nxt         = refused_r;
-    refuse_reason_nxt   = refuse_reason_r;
-    head_nxt            = head_r;
-    cell_nxt            = cell_r;
-    ncells_nxt          = ncells_r;
-    word_nxt            = word_r;
-    alloc_valid_nxt     = alloc_valid_r && !i_alloc_ready;
-    alloc_nxt           = alloc_r;
-    queue_push          = 1'b0;
-    queue_data.cell_idx = cell_r;
-    queue_data.word     = word_r[WORD_IDX_W-1:0];
-    queue_data.data     = i_word.data;
-    o_word_pop          = 1'b0;
-    o_vl_pop            = 1'b0;
-    frame_done          = 1'b0;
-
-    // Forwarded PCFs carry TC - tr in the buffer; egress adds its own stamp.
-    if ((word_r == FRAME_WORD_W'(1)) && (vl_r.pcf_kind != '0)) begin
-      queue_data.data[63:0] = i_word.tc_lane;
-    end
+    state_nxt         = state_r;
+    refused_nxt       = refused_r;
+    refuse_reason_nxt = refuse_reason_r;
+    head_nxt          = head_r;
+    cell_nxt          = cell_r;
+    ncells_nxt        = ncells_r;
+    word_nxt          = word_r;
+    alloc_valid_nxt   = alloc_valid_r && !i_alloc_ready;
+    vl_load           = 1'b0;
+    alloc_start       = 1'b0;
+    alloc_more        = 1'b0;
+    queue_push        = 1'b0;
+    o_word_pop        = 1'b0;
+    o_vl_pop          = 1'b0;
+    frame_done        = 1'b0;
 
     unique case (state_r)
       W_START: begin
         if (i_word_valid && (!i_word.lookup || i_vl_valid)) begin
-          vl_nxt            = i_word.lookup ? i_vl : vl_none;
+          vl_load           = 1'b1;
           o_vl_pop          = i_word.lookup;
           refused_nxt       = 1'b0;
           refuse_reason_nxt = DROP_NONE;
           ncells_nxt        = '0;
           word_nxt          = '0;
           if (i_word.lookup && i_vl.hit && (i_vl.dest_mask != '0)) begin
-            alloc_valid_nxt      = 1'b1;
-            alloc_nxt.cls        = i_vl.cls;
-            alloc_nxt.vl_idx     = {i_word.data[35:32], i_word.data[47:40]};
-            alloc_nxt.cell_quota = i_vl.cell_quota;
-            alloc_nxt.first      = 1'b1;
-            alloc_nxt.prev       = '0;
-            state_nxt            = W_ALLOC;
+            alloc_valid_nxt = 1'b1;
+            alloc_start     = 1'b1;
+            state_nxt       = W_ALLOC;
           end else begin
             state_nxt = W_SKIP;
           end
@@ -161,8 +151,7 @@ module fl_ing_write
             end
           end else if (NCELLS_W'(word_r[FRAME_WORD_W-1:WORD_IDX_W]) == ncells_r) begin
             alloc_valid_nxt = 1'b1;
-            alloc_nxt.first = 1'b0;
-            alloc_nxt.prev  = cell_r;
+            alloc_more      = 1'b1;
             state_nxt       = W_ALLOC;
           end else if (!queue_full && !result_valid_r) begin
             queue_push = 1'b1;
@@ -209,17 +198,38 @@ module fl_ing_write
   end
 
   always_ff @(posedge i_clk) begin
-    vl_r            <= vl_nxt;
     refuse_reason_r <= refuse_reason_nxt;
     head_r          <= head_nxt;
     cell_r          <= cell_nxt;
-    alloc_r         <= alloc_nxt;
+  end
+
+  // Frame VL and allocation request
+  always_ff @(posedge i_clk) begin
+    if (vl_load) begin
+      vl_r <= i_word.lookup ? i_vl : vl_none;
+    end
+    if (alloc_start) begin
+      alloc_r.cls        <= i_vl.cls;
+      alloc_r.vl_idx     <= {i_word.data[35:32], i_word.data[47:40]};
+      alloc_r.cell_quota <= i_vl.cell_quota;
+      alloc_r.first      <= 1'b1;
+      alloc_r.prev       <= '0;
+    end else if (alloc_more) begin
+      alloc_r.first <= 1'b0;
+      alloc_r.prev  <= cell_r;
+    end
   end
 
   assign o_alloc_valid = alloc_valid_r;
   assign o_alloc = alloc_r;
 
   // WRITE QUEUE
+  // Forwarded PCFs carry TC - tr in the buffer; egress adds its own stamp.
+  assign queue_data.cell_idx = cell_r;
+  assign queue_data.word = word_r[WORD_IDX_W-1:0];
+  assign queue_data.data = ((word_r == FRAME_WORD_W'(1)) && (vl_r.pcf_kind != '0)) ?
+      {i_word.data[WORD_W-1:64], i_word.tc_lane} : i_word.data;
+
   fl_fifo #(
       .DEPTH(WR_QUEUE_DEPTH),
       .WIDTH($bits(fl_wr_req_t))
@@ -268,45 +278,59 @@ module fl_ing_write
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_one_alloc :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(alloc_valid_r && alloc_out_r))
-  else $error("fl_ing_write: more than one allocation outstanding");
+  // Stalled requests are compared with a copy taken when the stall began, so that every check
+  // fits one single-cycle assertion.
+  logic          alloc_stall_r;
+  fl_alloc_req_t alloc_held_r;
+  logic          wr_stall_r;
+  fl_wr_req_t    wr_held_r;
 
-  a_alloc_stable :
+  always_ff @(posedge i_clk) begin
+    alloc_stall_r <= i_rst_n && o_alloc_valid && !i_alloc_ready;
+    wr_stall_r    <= i_rst_n && o_wr_valid && !i_wr_ready;
+    if (o_alloc_valid && !i_alloc_ready) begin
+      alloc_held_r <= o_alloc;
+    end
+    if (o_wr_valid && !i_wr_ready) begin
+      wr_held_r <= o_wr;
+    end
+  end
+
+  logic alloc_twice;
+  logic alloc_moved;
+  logic alloc_unasked;
+  logic wr_moved;
+  logic bad_start;
+  logic cells_over;
+  logic result_busy;
+  logic store_over;
+
+  assign alloc_twice = alloc_valid_r && alloc_out_r;
+  assign alloc_moved = alloc_stall_r && (!o_alloc_valid || (o_alloc != alloc_held_r));
+  assign alloc_unasked = i_alloc_rsp_valid &&
+      !((state_r == W_ALLOC) && (alloc_out_r || alloc_fire));
+  assign wr_moved = wr_stall_r && (!o_wr_valid || (o_wr != wr_held_r));
+  assign bad_start = (state_r == W_START) && i_word_valid && !i_word.first;
+  assign cells_over = ncells_r > NCELLS_W'(MAX_FRAME_CELLS);
+  assign result_busy = frame_done && result_valid_r;
+  assign store_over = o_store_push && i_store_full;
+
+  a_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_alloc_valid && !i_alloc_ready |=> o_alloc_valid && $stable(
-      o_alloc
-  ))
-  else $error("fl_ing_write: allocation request changed while stalled");
-
-  a_alloc_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc_rsp_valid |-> (state_r == W_ALLOC) && (alloc_out_r || alloc_fire))
-  else $error("fl_ing_write: allocation response without a request");
-
-  a_wr_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_valid && !i_wr_ready |=> o_wr_valid && $stable(
-      o_wr
-  ))
-  else $error("fl_ing_write: write request changed while stalled");
-
-  a_frame_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == W_START) && i_word_valid |-> i_word.first)
-  else $error("fl_ing_write: frame does not start with word 0");
-
-  a_cells_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ncells_r <= NCELLS_W'(MAX_FRAME_CELLS))
-  else $error("fl_ing_write: more cells than the longest frame");
-
-  a_result_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_done |-> !result_valid_r)
-  else $error("fl_ing_write: frame finished while the previous result is held");
-
-  a_store_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_store_push |-> !i_store_full)
-  else $error("fl_ing_write: store result FIFO overflow");
+    !(alloc_twice || alloc_moved || alloc_unasked || wr_moved || bad_start || cells_over ||
+      result_busy || store_over))
+  else begin
+    if ($sampled(alloc_twice)) $error("fl_ing_write: more than one allocation outstanding");
+    if ($sampled(alloc_moved)) $error("fl_ing_write: allocation request changed while stalled");
+    if ($sampled(alloc_unasked)) $error("fl_ing_write: allocation response without a request");
+    if ($sampled(wr_moved)) $error("fl_ing_write: write request changed while stalled");
+    if ($sampled(bad_start)) $error("fl_ing_write: frame does not start with word 0");
+    if ($sampled(cells_over)) $error("fl_ing_write: more cells than the longest frame");
+    if ($sampled(result_busy)) begin
+      $error("fl_ing_write: frame finished while the previous result is held");
+    end
+    if ($sampled(store_over)) $error("fl_ing_write: store result FIFO overflow");
+  end
 `endif
 
 endmodule

@@ -256,17 +256,22 @@ module fl_ingress
     end
   end
 
-  a_fate_follows_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_pop |-> in_flight_r != '0)
-  else $error("fl_ingress: fate given to a frame that was never received");
+  logic fate_unknown;
+  logic flight_over;
+  logic store_ahead;
 
-  a_in_flight_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_flight_r <= FLIGHT_W'(STAGE_DEPTH))
-  else $error("fl_ingress: more frames in flight than staged beats");
+  assign fate_unknown = tail_pop && (in_flight_r == '0);
+  assign flight_over  = in_flight_r > FLIGHT_W'(STAGE_DEPTH);
+  assign store_ahead  = store_push && frame_empty && !frame_push;
 
-  a_head_tail_in_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) store_push |-> !frame_empty || frame_push)
-  else $error("fl_ingress: store result ahead of its frame summary");
+  a_ingress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(fate_unknown || flight_over || store_ahead))
+  else begin
+    if ($sampled(fate_unknown)) $error("fl_ingress: fate given to a frame that was never received");
+    if ($sampled(flight_over)) $error("fl_ingress: more frames in flight than staged beats");
+    if ($sampled(store_ahead)) $error("fl_ingress: store result ahead of its frame summary");
+  end
 `endif
 
 endmodule
