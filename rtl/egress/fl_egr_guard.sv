@@ -18,9 +18,9 @@ module fl_egr_guard
     input logic [              7:0] i_margin_ns,
     input logic [             31:0] i_pi,
     input logic                     i_corr_en,
-    input logic [         CT_W-1:0] i_corr_lo,
+    input logic [         CT_W-1:0] i_corr,
     input logic [         CT_W-1:0] i_corr_hi,
-    input logic [         CT_W-1:0] i_corr_next_lo,
+    input logic [         CT_W-1:0] i_corr_next,
 
     // NEXT INSTANT
     input logic               i_next_known,
@@ -123,10 +123,13 @@ module fl_egr_guard
   logic [NUM_CANDIDATES-1:0] fit_c_r;
   logic [NUM_CANDIDATES-1:0] valid_c_r;
 
+  // A step can land from the correction point to 320 ns after it. A frame pays Pi when the span
+  // from the sample to its end meets that window, because a step after the sample still moves the
+  // next instant closer.
   always_comb begin
     for (int k = 0; k < NUM_CANDIDATES; k++) begin
       logic spans;
-      spans = i_corr_en && ((near_b_r && (end_b_r[k] >= i_corr_lo)) || (end_b_r[k] >= i_corr_next_lo));
+      spans = i_corr_en && ((near_b_r && (end_b_r[k] >= i_corr)) || (end_b_r[k] >= i_corr_next));
       if (inf_b_r) begin
         fit[k] = 1'b1;
       end else if (spans) begin

@@ -22,9 +22,9 @@ module fl_egr_port
     input logic [              7:0]                  i_period16,
     input logic [             31:0]                  i_pi,
     input logic                                      i_corr_en,
-    input logic [         CT_W-1:0]                  i_corr_lo,
+    input logic [         CT_W-1:0]                  i_corr,
     input logic [         CT_W-1:0]                  i_corr_hi,
-    input logic [         CT_W-1:0]                  i_corr_next_lo,
+    input logic [         CT_W-1:0]                  i_corr_next,
     input logic [             31:0]                  i_marker,
     input logic [             15:0]                  i_pcf_vl,
     input logic [             47:0]                  i_src_mac,
@@ -97,7 +97,6 @@ module fl_egr_port
   localparam int SIGNATURE_W = 1 + PORT_W + CELL_W + 1;
   localparam int PCF_W = $bits(fl_pcf_desc_t) - NUM_PORTS;
   localparam int PCF_LEN = 60;
-  localparam int REL_DEPTH = 16;
 
   // ENQUEUE DECODE
   logic             enq_tt;
@@ -368,9 +367,9 @@ module fl_egr_port
       .i_margin_ns      (i_margin_ns),
       .i_pi             (i_pi),
       .i_corr_en        (i_corr_en),
-      .i_corr_lo        (i_corr_lo),
+      .i_corr           (i_corr),
       .i_corr_hi        (i_corr_hi),
-      .i_corr_next_lo   (i_corr_next_lo),
+      .i_corr_next      (i_corr_next),
       .i_next_known     (next_known),
       .i_next_none      (next_none),
       .i_next_wrap      (next_wrap),
@@ -538,7 +537,6 @@ module fl_egr_port
   logic        rel_push;
   fl_cell_t    rel_push_cell;
   logic        rel_full;
-  logic        rel_empty;
   fl_drop_ev_t drop_nxt;
 
   assign reader_rel_ack = !tt_overrun && reader_rel_valid && !rel_full;
@@ -566,24 +564,16 @@ module fl_egr_port
     end
   end
 
-  fl_fifo #(
-      .DEPTH(REL_DEPTH),
-      .WIDTH(CELL_W)
-  ) u_rel_queue (
+  fl_egr_release u_release (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (rel_push),
-      .i_data (rel_push_cell),
-      .i_pop  (o_rel_valid && i_rel_ready),
-      .o_data (o_rel_head),
+      .i_cell (rel_push_cell),
       .o_full (rel_full),
-      .o_empty(rel_empty),
-      /* verilator lint_off PINCONNECTEMPTY */  // depth is not needed
-      .o_count()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .o_valid(o_rel_valid),
+      .o_cell (o_rel_head),
+      .i_ready(i_rel_ready)
   );
-
-  assign o_rel_valid = !rel_empty;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -595,9 +585,15 @@ module fl_egr_port
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [NUM_CELLS-1:0] held_r;
-  logic [         31:0] live_deadline;
-  logic                 live_deadline_valid;
+  localparam int PORT_CHECKS = 5;
+
+  logic [  NUM_CELLS-1:0] held_r;
+  logic [           31:0] live_deadline;
+  logic                   live_deadline_valid;
+  logic [           33:0] live_end;
+  logic                   live_step;
+  logic [           33:0] live_need;
+  logic [PORT_CHECKS-1:0] port_fault;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -612,31 +608,38 @@ module fl_egr_port
     end
   end
 
+  // Independent of the guard pipeline: a PCF, RC or BE start ends, two cycles (5 ns) on, before
+  // an instant later in this integration cycle, and Pi before it when it meets the step window.
   always_comb begin
     live_deadline_valid = next_known && !next_none && !next_wrap && (next_cycle == i_cycle);
-    live_deadline       = next_offset;
+    live_deadline = next_offset;
+    live_end = 34'(i_ctime_ns) + 34'd6 + 34'(start_wt16[WT_W-1:4]);
+    live_step           = i_corr_en && (34'(i_ctime_ns) + 34'(i_margin_ns) <= 34'(i_corr_hi))
+                          && (live_end >= 34'(i_corr));
+    live_need = live_end + (live_step ? 34'(i_pi) : '0);
   end
 
-  a_enq_fresh :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_enq_valid |-> !held_r[i_enq_desc.head])
-  else $error("fl_egr_port %0d: frame enqueued while its head cell is still held", PORT_INDEX);
-  a_release_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (reader_rel_ack || tt_drop_ack) |-> held_r[rel_push_cell])
-  else $error("fl_egr_port %0d: frame released twice", PORT_INDEX);
-  a_overrun_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tt_overrun |-> !rel_full)
-  else $error("fl_egr_port %0d: release queue full on an overrun", PORT_INDEX);
-  a_single_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(start_tt && start_queued))
-  else $error("fl_egr_port %0d: two starts at once", PORT_INDEX);
-  // Independent of the guard pipeline: a PCF, RC or BE start ends, two cycles (5 ns) on, before
-  // an instant later in this integration cycle.
-  a_guard :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    start_queued && live_deadline_valid
-    |-> (33'(i_ctime_ns) + 33'd5 + 33'(start_wt16[WT_W-1:4]) + 33'd1 <= 33'(live_deadline)))
-  else $error("fl_egr_port %0d: frame started that overruns the next instant", PORT_INDEX);
+  always_comb begin
+    port_fault    = '0;
+    port_fault[0] = i_enq_valid && held_r[i_enq_desc.head];
+    port_fault[1] = (reader_rel_ack || tt_drop_ack) && !held_r[rel_push_cell];
+    port_fault[2] = tt_overrun && rel_full;
+    port_fault[3] = start_tt && start_queued;
+    port_fault[4] = start_queued && live_deadline_valid && (live_need > 34'(live_deadline));
+  end
+
+  function automatic string port_fault_text(input logic [PORT_CHECKS-1:0] fault);
+    if (fault[0]) return "frame enqueued while its head cell is still held";
+    if (fault[1]) return "frame released twice";
+    if (fault[2]) return "release queue full on an overrun";
+    if (fault[3]) return "two starts at once";
+    if (fault[4]) return "frame started that overruns the next instant";
+    return "no check failed";
+  endfunction
+
+  a_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) port_fault == '0)
+  else $error("fl_egr_port %0d: %s", PORT_INDEX, port_fault_text(port_fault));
   a_rel_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rel_valid && !i_rel_ready |=> o_rel_valid && $stable(

@@ -52,6 +52,7 @@ module fl_egr_queues
   logic     [ QID_W-1:0]                  refill_queue_r;
 
   logic                                   enq_to_head;
+  logic                                   same_queue;
   logic                                   deq_refill;
   logic     [LINK_W-1:0]                  link_wdata;
   logic     [LINK_W-1:0]                  link_rdata;
@@ -65,6 +66,7 @@ module fl_egr_queues
   assign enq_to_head = i_enq_valid &&
       ((count_r[i_enq_queue] == '0) ||
        (i_deq_valid && (i_deq_queue == i_enq_queue) && (count_r[i_enq_queue] == CNT_CELLS_W'(1))));
+  assign same_queue = i_enq_valid && i_deq_valid && (i_enq_queue == i_deq_queue);
   assign deq_refill = i_deq_valid && (count_r[i_deq_queue] > CNT_CELLS_W'(1));
   assign link_wdata = {i_enq_cell, i_enq_len, i_enq_pcf, i_enq_wt16};
   assign {link_cell, link_len, link_pcf, link_wt} = link_rdata;
@@ -92,10 +94,11 @@ module fl_egr_queues
       refill_r       <= 1'b0;
       refill_queue_r <= '0;
     end else begin
-      for (int q = 0; q < NUM_Q; q++) begin
-        count_r[q] <= count_r[q]
-                      + CNT_CELLS_W'(i_enq_valid && (i_enq_queue == QID_W'(q)))
-                      - CNT_CELLS_W'(i_deq_valid && (i_deq_queue == QID_W'(q)));
+      if (i_enq_valid && !same_queue) begin
+        count_r[i_enq_queue] <= count_r[i_enq_queue] + 1'b1;
+      end
+      if (i_deq_valid && !same_queue) begin
+        count_r[i_deq_queue] <= count_r[i_deq_queue] - 1'b1;
       end
       if (i_deq_valid) begin
         head_valid_r[i_deq_queue] <= 1'b0;
@@ -141,7 +144,10 @@ module fl_egr_queues
   logic                         be_valid_r;
   logic [PORT_W-1:0]            be_queue_r;
   logic [PORT_W-1:0]            drr_ptr_nxt;
-  logic [NUM_BE-1:0][DEF_W-1:0] deficit_nxt;
+  logic                         clear_en;
+  logic                         credit_en;
+  logic [PORT_W-1:0]            credit_index;
+  logic [ DEF_W-1:0]            credit_value;
   logic                         be_valid_nxt;
   logic [PORT_W-1:0]            be_queue_nxt;
   logic [NUM_BE-1:0]            be_busy;
@@ -175,26 +181,33 @@ module fl_egr_queues
     end
   end
 
+  // At most two deficits change in a cycle: the pointer's own is cleared, and one gains a
+  // quantum or pays for a frame.
   always_comb begin
     drr_ptr_nxt  = drr_ptr_r;
-    deficit_nxt  = deficit_r;
     be_valid_nxt = 1'b0;
     be_queue_nxt = be_queue_r;
+    clear_en     = 1'b0;
+    credit_en    = 1'b0;
+    credit_index = next_busy;
+    credit_value = deficit_r[next_busy] + DEF_W'(i_quantum);
     if (be_deq) begin
-      deficit_nxt[be_deq_index] = deficit_r[be_deq_index] - DEF_W'(head_len_r[i_deq_queue]);
+      credit_en    = 1'b1;
+      credit_index = be_deq_index;
+      credit_value = deficit_r[be_deq_index] - DEF_W'(head_len_r[i_deq_queue]);
     end else if (!be_busy[drr_ptr_r]) begin
-      deficit_nxt[drr_ptr_r] = '0;
+      clear_en = 1'b1;
       if (next_found) begin
-        drr_ptr_nxt            = next_busy;
-        deficit_nxt[next_busy] = deficit_r[next_busy] + DEF_W'(i_quantum);
+        drr_ptr_nxt = next_busy;
+        credit_en   = 1'b1;
       end
     end else if (head_valid_r[cur_queue]) begin
       if (DEF_W'(head_len_r[cur_queue]) <= deficit_r[drr_ptr_r]) begin
         be_valid_nxt = 1'b1;
         be_queue_nxt = drr_ptr_r;
       end else begin
-        drr_ptr_nxt            = next_busy;
-        deficit_nxt[next_busy] = deficit_r[next_busy] + DEF_W'(i_quantum);
+        drr_ptr_nxt = next_busy;
+        credit_en   = 1'b1;
       end
     end
   end
@@ -207,9 +220,14 @@ module fl_egr_queues
       be_queue_r <= '0;
     end else begin
       drr_ptr_r  <= drr_ptr_nxt;
-      deficit_r  <= deficit_nxt;
       be_valid_r <= be_valid_nxt;
       be_queue_r <= be_queue_nxt;
+      if (clear_en) begin
+        deficit_r[drr_ptr_r] <= '0;
+      end
+      if (credit_en) begin
+        deficit_r[credit_index] <= credit_value;
+      end
     end
   end
 
@@ -218,30 +236,45 @@ module fl_egr_queues
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_deq_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_deq_valid |-> head_valid_r[i_deq_queue] && (count_r[i_deq_queue] != '0))
-  else $error("fl_egr_queues: dequeue of an empty queue or a head not yet loaded");
-  a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_enq_valid |-> count_r[i_enq_queue] < CNT_CELLS_W'(NUM_CELLS))
-  else $error("fl_egr_queues: queue count beyond the cell count");
-  a_queue_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (!i_enq_valid || (i_enq_queue < QID_W'(NUM_Q))) && (!i_deq_valid || (i_deq_queue < QID_W'(NUM_Q))))
-  else $error("fl_egr_queues: queue index out of range");
-  a_be_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    be_deq |-> (be_valid_r && (be_queue_r == be_deq_index)
-                && (DEF_W'(head_len_r[i_deq_queue]) <= deficit_r[be_deq_index])))
-  else $error("fl_egr_queues: BE frame sent beyond its deficit");
-  for (genvar q = 0; q < NUM_Q; q++) begin : g_check
-    a_head_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (!head_valid_r[q] || (count_r[q] != '0))
-      && ((count_r[q] == '0) || head_valid_r[q] || (refill_r && (refill_queue_r == QID_W'(q)))))
-    else $error("fl_egr_queues: head flag and count disagree");
+  localparam int QUEUE_CHECKS = 5;
+
+  logic [       NUM_Q-1:0] head_bad;
+  logic [QUEUE_CHECKS-1:0] queue_fault;
+
+  always_comb begin
+    for (int q = 0; q < NUM_Q; q++) begin
+      head_bad[q] = (head_valid_r[q] && (count_r[q] == '0))
+                    || ((count_r[q] != '0) && !head_valid_r[q]
+                        && !(refill_r && (refill_queue_r == QID_W'(q))));
+    end
   end
+
+  always_comb begin
+    queue_fault = '0;
+    queue_fault[0] = i_deq_valid && !(head_valid_r[i_deq_queue] && (count_r[i_deq_queue] != '0));
+    queue_fault[1] = i_enq_valid && (count_r[i_enq_queue] >= CNT_CELLS_W'(NUM_CELLS));
+    queue_fault[2] = (i_enq_valid && (i_enq_queue >= QID_W'(NUM_Q)))
+                     || (i_deq_valid && (i_deq_queue >= QID_W'(NUM_Q)));
+    queue_fault[3] = be_deq && !(be_valid_r && (be_queue_r == be_deq_index)
+                                 && (DEF_W'(head_len_r[i_deq_queue]) <= deficit_r[be_deq_index]));
+    queue_fault[4] = (head_bad != '0);
+  end
+
+  function automatic string queue_fault_text(input logic [QUEUE_CHECKS-1:0] fault,
+                                             input logic [NUM_Q-1:0] bad);
+    if (fault[0]) return "dequeue of an empty queue or a head not yet loaded";
+    if (fault[1]) return "queue count beyond the cell count";
+    if (fault[2]) return "queue index out of range";
+    if (fault[3]) return "BE frame sent beyond its deficit";
+    for (int q = 0; q < NUM_Q; q++) begin
+      if (fault[4] && bad[q]) return $sformatf("head flag and count disagree in queue %0d", q);
+    end
+    return "no check failed";
+  endfunction
+
+  a_queues :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_fault == '0)
+  else $error("fl_egr_queues: %s", queue_fault_text(queue_fault, head_bad));
 `endif
 
 endmodule

@@ -598,8 +598,11 @@ module fl_egr_reader
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [15:0] frame_cycles_r;
-  logic [15:0] frame_beats_r;
+  localparam int READER_CHECKS = 7;
+
+  logic [             15:0] frame_cycles_r;
+  logic [             15:0] frame_beats_r;
+  logic [READER_CHECKS-1:0] reader_fault;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
@@ -623,40 +626,43 @@ module fl_egr_reader
   else $error("fl_egr_reader: egress beat changed while stalled");
   // The stream may pause inside a frame only after the MAC took beats faster than 10 Gb/s,
   // that is more than three beats in every eight cycles.
-  a_tx_no_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tx_on_r && !out_valid_r && !first_pend_r |-> (32'(frame_beats_r) * 8 > 32'(frame_cycles_r) * 3))
-  else $error("fl_egr_reader: egress stream paused inside a frame");
   a_rd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rd_valid_r && !i_rd_ready |=> rd_valid_r && $stable(
       rd_req_r
   ))
   else $error("fl_egr_reader: read request changed while waiting");
-  a_rsp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd_rsp_valid == pipe_valid_r[BUF_RD_LAT-1])
-  else $error("fl_egr_reader: read response without a request");
-  a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> o_idle && (i_start_tt ? o_tt_ready : o_queue_ready) && (fifo_count_r == '0))
-  else $error("fl_egr_reader: start while busy or without its first words");
-  a_fifo_bounds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (fifo_count_r <= FIFO_COUNT_W'(FIFO_DEPTH)) && !(fifo_push && (fifo_count_r == FIFO_COUNT_W'(FIFO_DEPTH))))
-  else $error("fl_egr_reader: word FIFO overflow");
-  a_link_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(fifo_push && rsp_tag.link && active_cell_valid_r && active_next_known_r))
-  else $error("fl_egr_reader: link arrived twice for one cell");
-  a_tc_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_load && patch_r && (beat_r == BEATS_W'(TC_BEAT)) |-> tc_ready_r)
-  else $error("fl_egr_reader: TC beat without its value");
-  a_rel_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> !rel_pend_r && !active_rel_need_r)
-  else $error("fl_egr_reader: frame started before the previous one was released");
+
+  // The stream may pause inside a frame only after the MAC took beats faster than 10 Gb/s,
+  // that is more than three beats in every eight cycles.
+  always_comb begin
+    reader_fault = '0;
+    reader_fault[0] = tx_on_r && !out_valid_r && !first_pend_r
+                      && !(32'(frame_beats_r) * 8 > 32'(frame_cycles_r) * 3);
+    reader_fault[1] = i_rd_rsp_valid != pipe_valid_r[BUF_RD_LAT-1];
+    reader_fault[2] = i_start && !(o_idle && (i_start_tt ? o_tt_ready : o_queue_ready)
+                                   && (fifo_count_r == '0));
+    reader_fault[3] = (fifo_count_r > FIFO_COUNT_W'(FIFO_DEPTH))
+                      || (fifo_push && (fifo_count_r == FIFO_COUNT_W'(FIFO_DEPTH)));
+    reader_fault[4] = fifo_push && rsp_tag.link && active_cell_valid_r && active_next_known_r;
+    reader_fault[5] = beat_load && patch_r && (beat_r == BEATS_W'(TC_BEAT)) && !tc_ready_r;
+    reader_fault[6] = i_start && (rel_pend_r || active_rel_need_r);
+  end
+
+  function automatic string reader_fault_text(input logic [READER_CHECKS-1:0] fault);
+    if (fault[0]) return "egress stream paused inside a frame";
+    if (fault[1]) return "read response without a request";
+    if (fault[2]) return "start while busy or without its first words";
+    if (fault[3]) return "word FIFO overflow";
+    if (fault[4]) return "link arrived twice for one cell";
+    if (fault[5]) return "TC beat without its value";
+    if (fault[6]) return "frame started before the previous one was released";
+    return "no check failed";
+  endfunction
+
+  a_reader :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reader_fault == '0)
+  else $error("fl_egr_reader: %s", reader_fault_text(reader_fault));
 `endif
 
 endmodule

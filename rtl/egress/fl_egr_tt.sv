@@ -79,6 +79,7 @@ module fl_egr_tt
   localparam int WINDOW_W = 10;
   localparam logic signed [WINDOW_W-1:0] WINDOW_ONE = 1;
   localparam int LATE_W = 8;
+  localparam int SYNC_DELAY = 4;  // a clock load shows on the time inputs within four cycles
   localparam int OFFSET_LSB = 0;
   localparam int CYCLE_LSB = 32;
   localparam int SLOT_LSB = 40;
@@ -175,8 +176,18 @@ module fl_egr_tt
   logic                    held_new_nxt;
   logic                    init_r;
   logic                    synced_r;
+  logic  [ SYNC_DELAY-1:0] synced_pipe_r;
+  logic                    synced;
   logic                    restart;
   logic                    restart_bank;
+  logic                    restart_boundary;
+  logic                    owed_r;
+  logic                    owed_nxt;
+  logic                    owed_bank_r;
+  logic                    bank_moved;
+  logic  [    CYCLE_W-1:0] skip_cycle_r;
+  logic  [           31:0] skip_offset_r;
+  logic                    before_skip_r;
   logic                    reached_r;
   logic  [     LATE_W-1:0] late_r;
   logic                    inst_pend;
@@ -187,30 +198,34 @@ module fl_egr_tt
   logic                    serving_r;
 
   always_comb begin
-    walk_state_nxt = walk_state_r;
-    ptr_nxt        = ptr_r;
-    walk_bank_nxt  = walk_bank_r;
-    catchup_nxt    = catchup_r;
-    fetch_wrap_nxt = fetch_wrap_r;
-    fetch_bank_nxt = fetch_bank_r;
-    fetch_addr_nxt = fetch_addr_r;
-    held_wrap_nxt  = held_wrap_r;
-    held_load_nxt  = 1'b0;
-    held_new_nxt   = 1'b0;
-    restart        = 1'b0;
-    restart_bank   = i_bank;
-    issue_en       = 1'b0;
-    issue_n        = '0;
-    issue_bank     = walk_bank_r;
+    walk_state_nxt   = walk_state_r;
+    ptr_nxt          = ptr_r;
+    walk_bank_nxt    = walk_bank_r;
+    catchup_nxt      = catchup_r;
+    fetch_wrap_nxt   = fetch_wrap_r;
+    fetch_bank_nxt   = fetch_bank_r;
+    fetch_addr_nxt   = fetch_addr_r;
+    held_wrap_nxt    = held_wrap_r;
+    held_load_nxt    = 1'b0;
+    held_new_nxt     = 1'b0;
+    owed_nxt         = owed_r;
+    restart          = 1'b0;
+    restart_bank     = i_bank;
+    restart_boundary = 1'b0;
+    issue_en         = 1'b0;
+    issue_n          = '0;
+    issue_bank       = walk_bank_r;
 
     if (!i_init_done) begin
       walk_state_nxt = W_IDLE;
       ptr_nxt        = '0;
       walk_bank_nxt  = i_bank;
       catchup_nxt    = 1'b1;
+      owed_nxt       = 1'b0;
     end else begin
       // A held first entry of the next cluster cycle becomes entry 0 at the boundary, so the swap
-      // only selects. Any other walk state is restarted from entry 0.
+      // only selects. An instant still in service finishes first, and any other walk state is
+      // restarted from entry 0.
       if (i_cluster_start) begin
         if ((walk_state_r == W_HOLD) && held_wrap_r) begin
           held_wrap_nxt = 1'b0;
@@ -218,21 +233,34 @@ module fl_egr_tt
           ptr_nxt       = '0;
           walk_bank_nxt = held_bank_r;
           catchup_nxt   = 1'b0;
+        end else if (inst_pend && !resolve) begin
+          owed_nxt = 1'b1;
         end else begin
-          restart      = 1'b1;
-          restart_bank = i_wrap_bank;
+          restart          = 1'b1;
+          restart_bank     = i_wrap_bank;
+          restart_boundary = 1'b1;
         end
-      end else if (!init_r || (i_synced && !synced_r) || (i_bank_settled && (walk_bank_r != i_bank))) begin
+      end else if (owed_r) begin
+        if (!inst_pend || resolve) begin
+          restart          = 1'b1;
+          restart_bank     = owed_bank_r;
+          restart_boundary = 1'b1;
+          owed_nxt         = 1'b0;
+        end
+      end else if (!init_r || (synced && !synced_r) || (bank_moved && !inst_pend)) begin
         restart = 1'b1;
       end
 
+      // After a boundary every instant of the new cluster cycle is served, late or not. After any
+      // other restart the entries before the restart are skipped, as instants are idle while the
+      // walk has no valid position.
       if (restart) begin
         ptr_nxt       = '0;
         walk_bank_nxt = restart_bank;
-        catchup_nxt   = 1'b1;
+        catchup_nxt   = !restart_boundary;
         issue_en      = 1'b1;
         issue_bank    = restart_bank;
-      end else if (!(i_cluster_start && (walk_state_r == W_HOLD))) begin
+      end else if (!(i_cluster_start && (walk_state_r == W_HOLD)) && !owed_r) begin
         unique case (walk_state_r)
           W_IDLE: begin
             issue_en = 1'b1;
@@ -256,11 +284,11 @@ module fl_egr_tt
                 issue_n  = ptr_r;
               end
             end else if (!held_new_r) begin
-              if ((reached_r && catchup_r) || resolve) begin
+              if ((before_skip_r && catchup_r) || resolve) begin
                 ptr_nxt  = ptr_r + 1'b1;
                 issue_en = 1'b1;
                 issue_n  = ptr_r + 1'b1;
-              end else if (!reached_r) begin
+              end else if (catchup_r) begin
                 catchup_nxt = 1'b0;
               end
             end
@@ -289,31 +317,51 @@ module fl_egr_tt
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      walk_state_r <= W_IDLE;
-      ptr_r        <= '0;
-      walk_bank_r  <= 1'b0;
-      catchup_r    <= 1'b1;
-      fetch_wrap_r <= 1'b0;
-      fetch_bank_r <= 1'b0;
-      fetch_addr_r <= '0;
-      held_wrap_r  <= 1'b0;
-      held_load_r  <= 1'b0;
-      held_new_r   <= 1'b0;
-      init_r       <= 1'b0;
-      synced_r     <= 1'b0;
+      walk_state_r  <= W_IDLE;
+      ptr_r         <= '0;
+      walk_bank_r   <= 1'b0;
+      catchup_r     <= 1'b1;
+      fetch_wrap_r  <= 1'b0;
+      fetch_bank_r  <= 1'b0;
+      fetch_addr_r  <= '0;
+      held_wrap_r   <= 1'b0;
+      held_load_r   <= 1'b0;
+      held_new_r    <= 1'b0;
+      init_r        <= 1'b0;
+      synced_r      <= 1'b0;
+      synced_pipe_r <= '0;
+      owed_r        <= 1'b0;
     end else begin
-      walk_state_r <= walk_state_nxt;
-      ptr_r        <= ptr_nxt;
-      walk_bank_r  <= walk_bank_nxt;
-      catchup_r    <= catchup_nxt;
-      fetch_wrap_r <= fetch_wrap_nxt;
-      fetch_bank_r <= fetch_bank_nxt;
-      fetch_addr_r <= fetch_addr_nxt;
-      held_wrap_r  <= held_wrap_nxt;
-      held_load_r  <= held_load_nxt;
-      held_new_r   <= held_new_nxt;
-      init_r       <= i_init_done;
-      synced_r     <= i_synced;
+      walk_state_r  <= walk_state_nxt;
+      ptr_r         <= ptr_nxt;
+      walk_bank_r   <= walk_bank_nxt;
+      catchup_r     <= catchup_nxt;
+      fetch_wrap_r  <= fetch_wrap_nxt;
+      fetch_bank_r  <= fetch_bank_nxt;
+      fetch_addr_r  <= fetch_addr_nxt;
+      held_wrap_r   <= held_wrap_nxt;
+      held_load_r   <= held_load_nxt;
+      held_new_r    <= held_new_nxt;
+      init_r        <= i_init_done;
+      synced_r      <= synced;
+      synced_pipe_r <= {synced_pipe_r[SYNC_DELAY-2:0], i_synced};
+      owed_r        <= owed_nxt;
+    end
+  end
+
+  // Sync gain is taken a few cycles late so that the skip limit is read after the load settled.
+  // Sync loss still counts at once.
+  assign synced = i_synced && synced_pipe_r[SYNC_DELAY-1];
+  assign bank_moved = i_bank_settled && (walk_bank_r != i_bank);
+
+  // RESTART STATE
+  always_ff @(posedge i_clk) begin
+    if (i_cluster_start) begin
+      owed_bank_r <= i_wrap_bank;
+    end
+    if (restart) begin
+      skip_cycle_r  <= i_cycle;
+      skip_offset_r <= i_ctime_ns;
     end
   end
 
@@ -344,10 +392,13 @@ module fl_egr_tt
   // Lateness in cycles is estimated as half the lateness in ns, which overstates it at 425 MHz.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      reached_r <= 1'b0;
-      late_r    <= '0;
+      reached_r     <= 1'b0;
+      before_skip_r <= 1'b0;
+      late_r        <= '0;
     end else begin
       reached_r <= cycle_behind || (cycle_equal && !late_ns[32]);
+      before_skip_r <= (held_cycle_r < skip_cycle_r)
+                       || ((held_cycle_r == skip_cycle_r) && (held_offset_r < skip_offset_r));
       if (cycle_behind || (late_ns[31:LATE_W+1] != '0)) begin
         late_r <= '1;
       end else if (late_ns[32]) begin
@@ -463,9 +514,9 @@ module fl_egr_tt
   assign window_first = WINDOW_W'(i_tt_start_win) - WINDOW_W'(DETECT_LAT) - WINDOW_W'(late_r);
   assign expired = first ? (window_first <= 0) : (window_count_r <= 0);
   assign stage_aged = is_aged(i_epoch, stage_epoch_r);
-  assign serve_idle = inst_pend && (!i_synced || !held_occupied);
-  assign serve_drop = inst_pend && i_synced && held_occupied && stage_has_desc && (stage_aged || expired);
-  assign o_start_req = inst_pend && i_synced && held_occupied && (stage_r == ST_READY) && !stage_aged && !expired;
+  assign serve_idle = inst_pend && (!synced || !held_occupied);
+  assign serve_drop = inst_pend && synced && held_occupied && stage_has_desc && (stage_aged || expired);
+  assign o_start_req = inst_pend && synced && held_occupied && (stage_r == ST_READY) && !stage_aged && !expired;
   assign resolve = serve_idle || i_start || inst_drop_ack;
 
   always_ff @(posedge i_clk) begin
@@ -589,7 +640,10 @@ module fl_egr_tt
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [WINDOW_W-1:0] since_instant_r;
+  localparam int TT_CHECKS = 6;
+
+  logic [ WINDOW_W-1:0] since_instant_r;
+  logic [TT_CHECKS-1:0] tt_fault;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !inst_pend) begin
@@ -599,24 +653,30 @@ module fl_egr_tt
     end
   end
 
-  a_start_in_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> o_start_req && (since_instant_r + WINDOW_W'(DETECT_LAT) <= WINDOW_W'(i_tt_start_win)))
-  else $error("fl_egr_tt: TT frame started outside its start window");
-  a_ack_only_on_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drop_ack |-> o_drop_valid)
-  else $error("fl_egr_tt: drop acknowledged without a request");
-  a_rsp_when_waiting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (walk_state_r == W_WAIT) && !restart |-> i_sched_rsp_valid)
-  else $error("fl_egr_tt: schedule response missing");
-  a_no_double_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !((i_start || inst_drop_ack) && sweep_drop_ack && (held_slot_r == sweep_slot_r)))
-  else $error("fl_egr_tt: slot released twice");
-  a_start_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_start && o_drop_valid && serve_drop))
-  else $error("fl_egr_tt: frame started and dropped together");
+  always_comb begin
+    tt_fault = '0;
+    tt_fault[0] = i_start && !(o_start_req
+                  && (since_instant_r + WINDOW_W'(DETECT_LAT) <= WINDOW_W'(i_tt_start_win)));
+    tt_fault[1] = i_drop_ack && !o_drop_valid;
+    tt_fault[2] = (walk_state_r == W_WAIT) && !restart && !i_sched_rsp_valid;
+    tt_fault[3] = (i_start || inst_drop_ack) && sweep_drop_ack && (held_slot_r == sweep_slot_r);
+    tt_fault[4] = i_start && o_drop_valid && serve_drop;
+    tt_fault[5] = restart && inst_pend && !resolve && synced && synced_r && held_occupied;
+  end
+
+  function automatic string tt_fault_text(input logic [TT_CHECKS-1:0] fault);
+    if (fault[0]) return "TT frame started outside its start window";
+    if (fault[1]) return "drop acknowledged without a request";
+    if (fault[2]) return "schedule response missing";
+    if (fault[3]) return "slot released twice";
+    if (fault[4]) return "frame started and dropped together";
+    if (fault[5]) return "walk restarted under a frame in service";
+    return "no check failed";
+  endfunction
+
+  a_tt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tt_fault == '0)
+  else $error("fl_egr_tt: %s", tt_fault_text(tt_fault));
 `endif
 
 endmodule

@@ -60,7 +60,7 @@ module fl_egress
   localparam int ENTRY_W = 48;
   localparam int CT_W = 34;  // cycle-time arithmetic in ns
   localparam int MARGIN_CYCLES = 7;  // guard pipeline age plus the two cycles to the first beat
-  localparam int CORR_MARGIN_NS = 64;  // a step lands within a few cycles of the correction point
+  localparam int STEP_LATENCY_NS = 320;  // latest landing of a step after the correction point
   localparam int PCF_LEN = 60;
   localparam int ENQ_TAG_W = NUM_PORTS + $bits(fl_desc_t) + 2;
 
@@ -122,10 +122,9 @@ module fl_egress
   logic [CT_W-1:0] corr_c2_r;
   logic [  CT_W:0] corr_sum;
   logic [CT_W-1:0] corr_r;
-  logic [CT_W-1:0] corr_lo_r;
+  logic [CT_W-1:0] corr_step_r;
   logic [CT_W-1:0] corr_hi_r;
   logic [CT_W-1:0] corr_next_r;
-  logic [CT_W-1:0] corr_next_lo_r;
   logic [CT_W-1:0] obs;
   logic [CT_W-1:0] dmax_term;
 
@@ -147,14 +146,15 @@ module fl_egress
     end else begin
       corr_b_r <= obs + (obs << 1);
     end
-    corr_c_r       <= CT_W'(i_cfg.tco) + CT_W'(i_cfg.pi);
-    corr_ab_r      <= corr_a_r + corr_b_r;
-    corr_c2_r      <= corr_c_r;
-    corr_r         <= corr_sum[CT_W] ? '1 : corr_sum[CT_W-1:0];
-    corr_lo_r      <= (corr_r > CT_W'(CORR_MARGIN_NS)) ? corr_r - CT_W'(CORR_MARGIN_NS) : '0;
-    corr_hi_r      <= corr_r + CT_W'(CORR_MARGIN_NS);
-    corr_next_r    <= corr_r + CT_W'(i_cfg.cycle_len);
-    corr_next_lo_r <= corr_next_r - CT_W'(CORR_MARGIN_NS);
+    corr_c_r    <= CT_W'(i_cfg.tco) + CT_W'(i_cfg.pi);
+    corr_ab_r   <= corr_a_r + corr_b_r;
+    corr_c2_r   <= corr_c_r;
+    corr_r      <= corr_sum[CT_W] ? '1 : corr_sum[CT_W-1:0];
+    corr_next_r <= corr_r + CT_W'(i_cfg.cycle_len);
+
+    // The guard compares now plus the margin, so the margin is added to the upper end as well.
+    corr_step_r <= corr_r + CT_W'(STEP_LATENCY_NS);
+    corr_hi_r   <= corr_step_r + CT_W'(margin_ns_r);
   end
 
   // ENGINE PCF WIRE TIME
@@ -252,9 +252,9 @@ module fl_egress
         .i_period16       (period16_r),
         .i_pi             (i_cfg.pi),
         .i_corr_en        (corr_en_r),
-        .i_corr_lo        (corr_lo_r),
+        .i_corr           (corr_r),
         .i_corr_hi        (corr_hi_r),
-        .i_corr_next_lo   (corr_next_lo_r),
+        .i_corr_next      (corr_next_r),
         .i_marker         (i_cfg.marker),
         .i_pcf_vl         (i_cfg.pcf_vl_tx),
         .i_src_mac        (i_cfg.src_mac),
