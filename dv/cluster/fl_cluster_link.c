@@ -30,18 +30,17 @@ extern "C" {
 #define TOL_REF 24.0    // dispatch point of a PCF, ns
 #define TOL_STEP 16.0   // correction step, ns
 #define TOL_TIME 24.0   // o_sync_time against the model, ns
+#define SAMPLE_LAG 3    // cycles from the clock to the o_sync_time sampled here
 #define MATCH_LAG 3000.0
 #define READY_AFTER 4400  // init sweep of 4,096 cycles and some margin
+#define PRECISION 1000.0
+#define DMAX_LIMIT 30000.0  // Dmax of every node in the cluster tests
 #define POLL_LAG 45000.0
 
 // PCF TYPES
 #define T_IN 0x2
 #define T_CS 0x4
 #define T_CA 0x8
-
-// RULE ACTIONS
-#define ACT_DROP 1
-#define ACT_CTIME 2
 
 typedef struct {
   int len;
@@ -113,7 +112,6 @@ typedef struct {
 typedef struct {
   int in_reset;
   long long released;
-  int role;
   long long seg_cycle;
   uint64_t seg_base;  // timer at seg_cycle, 2^-28 ns
   uint32_t period;
@@ -122,7 +120,6 @@ typedef struct {
   uint32_t hold_low;
   vl_t vl[16];
   int faulty;
-  int model_clique, model_loss;
   int drops[PORTS][32];
 
   capture_t capture[PORTS];
@@ -140,19 +137,17 @@ typedef struct {
   poll_t polls[MAX_POLLS];
   int poll_n;
   int poll_checked;
-  int state_start;
 } node_t;
 
 static node_t nodes[NODES];
 static int peer_node[NODES][PORTS];
 static int peer_port[NODES][PORTS];
 static long long link_cycles[NODES][PORTS];
-static int link_cut[NODES][PORTS];
 static rule_t rules[MAX_RULES];
 static long long now_cycle;
 static const char *names[NODES] = {"CM1", "CM2", "SM1", "SM2", "SM3", "SM4"};
 
-// results
+// RESULTS
 static int failures;
 static char first_failure[256];
 static long long sync_cycle = -1;
@@ -161,7 +156,11 @@ static double worst_precision;
 static double worst_model_time;
 static int precision_samples;
 static long long checks_ref, checks_corr, checks_state, checks_time, skipped_corr;
-static double worst_step_error, worst_ref_error;
+static double worst_step_error, worst_ref_error, worst_step_lag;
+static double worst_tc_margin = 1e30;
+static double time_low = 1e30, time_high = -1e30;  // signed o_sync_time error against the model
+static long long checks_tc, checks_tc_node[NODES];
+static long long label[NODES];  // cluster time a node is shifted by through its links
 static long long frames_delivered, frames_dropped, frames_refused, max_tc_cs_relay;
 static int verbose;
 static struct timespec wall_start;
@@ -256,7 +255,6 @@ static void listen_model(const fsy_event *event, void *context) {
         c->clique = event->clique;
         c->ambiguous = event->ambiguous;
       }
-      if (event->evaluated && event->clique) node->model_clique++;
       break;
     case FSY_EV_NOTE:
       printf("model %.3f us %s note: %s\n", event->t / 1000, names[event->node], event->text);
@@ -276,8 +274,8 @@ void flk_link_init(int seed, int min_delay_ns, int max_delay_ns, int verbosity) 
   int n, p, k, c;
   uint64_t state = (uint64_t)seed * 0x9E3779B97F4A7C15ull + 12345;
   memset(nodes, 0, sizeof nodes);
-  memset(link_cut, 0, sizeof link_cut);
   memset(rules, 0, sizeof rules);
+  memset(label, 0, sizeof label);
   verbose = verbosity;
   clock_gettime(CLOCK_MONOTONIC, &wall_start);
   sync_cycle = -1;
@@ -318,7 +316,6 @@ void flk_rearm(long long cycles) {
 }
 void flk_set_faulty(int n, int faulty) { nodes[n].faulty = faulty; }
 int flk_faulty(int n) { return nodes[n].faulty; }
-void flk_cut(int n, int p, int cut) { link_cut[n][p] = cut; }
 
 void flk_rule(int action, int src, int dst_mask, int type, long long from, long long to,
               long long delta) {
@@ -374,8 +371,6 @@ void flk_reset(int n, long long cycle, int asserted) {
   node->poll_n = 0;
   node->poll_checked = 0;
   node->history_n = 0;
-  node->model_clique = 0;
-  node->model_loss = 0;
   memset(node->drops, 0, sizeof node->drops);
   fsy_reset(n);
 }
@@ -415,11 +410,7 @@ void flk_apb_write(int n, int addr, int data, long long cycle) {
       node->hold_low = value;
     }
   }
-  if (addr < 0x400) {
-    if (addr == 0x0CC) node->model_clique = 0;
-    if (addr == 0x0D0) node->model_loss = 0;
-    fsy_write(n, addr, data, t);
-  }
+  if (addr < 0x400) fsy_write(n, addr, data, t);
 }
 
 // EGRESS CAPTURE AND CHECK OF ENGINE PCFS
@@ -449,6 +440,15 @@ static void check_sent(int n, int p, const capture_t *frame) {
     return;
   }
   tc = (double)get_be(b + 32, 8) / 65536.0;
+  {
+    double limit = (b[24] >> 4) == T_CS ? 2.0 * DMAX_LIMIT : DMAX_LIMIT;
+    checks_tc++;
+    checks_tc_node[n]++;
+    if (limit - tc < worst_tc_margin) worst_tc_margin = limit - tc;
+    if (tc > limit)
+      fail("%s port %d sent type %x with TC %.1f ns, above its limit of %.0f ns", names[n], p,
+           b[24] >> 4, tc, limit);
+  }
   s = &node->seen[node->seen_n++];
   s->port = p;
   s->type = b[24] >> 4;
@@ -486,18 +486,14 @@ static void transmit(int n, int p, capture_t *frame) {
   int m = peer_node[n][p], q = peer_port[n][p], i, type;
   if (m < 0) return;
   type = frame->byte[24] >> 4;
-  if (link_cut[n][p]) {
-    frames_dropped++;
-    return;
-  }
   for (i = 0; i < MAX_RULES; i++) {
     if (!rule_applies(&rules[i], n, m, type, frame->start)) continue;
-    if (rules[i].action == ACT_DROP) {
+    if (rules[i].action == FLK_DROP) {
       frames_dropped++;
       if (verbose) printf("link drops %s -> %s type %x\n", names[n], names[m], type);
       return;
     }
-    if (rules[i].action == ACT_CTIME)
+    if (rules[i].action == FLK_CTIME)
       put_be(frame->byte + 40, get_be(frame->byte + 40, 8) + (uint64_t)rules[i].delta, 8);
   }
   enqueue(m, q, frame->byte, frame->len, frame->start + link_cycles[n][p]);
@@ -804,19 +800,31 @@ int flk_check(long long cycle, const long long *sample_time, const int *sample_v
   }
   for (n = 0; n < NODES; n++) {
     int state;
-    double t;
-    if (nodes[n].in_reset) continue;
+    double t, lag, error, before;
+    if (nodes[n].in_reset || !sample_valid[n]) continue;
     state = fsy_state(n);
     t = fsy_now(n);
-    if (sample_valid[n] && (state == FSY_SYNC || state == FSY_STABLE) &&
-        fabs(t - fsy_last_step_time(n)) > 200.0 && fabs(fsy_next_correction(n) - t) > 200.0) {
-      double error = fabs((double)(sample_time[n] - fsy_sync_time(n)));
-      checks_time++;
-      if (error > worst_model_time) worst_model_time = error;
-      if (error > TOL_TIME)
-        fail("%s o_sync_time %lld, the model has %lld", names[n], sample_time[n],
-             (long long)fsy_sync_time(n));
+    if (state != FSY_SYNC && state != FSY_STABLE) continue;
+
+    // The core may reach its correction point this much before the model.
+    if (fsy_next_correction(n) - t <= TOL_TIME) continue;
+
+    lag = SAMPLE_LAG * nodes[n].period / TWO28;
+    error = (double)(sample_time[n] - fsy_sync_time_before(n, lag));
+    if (t <= fsy_last_step_late(n) + lag) {
+      before = error + fsy_last_step(n);
+      if (fabs(before) < fabs(error)) {
+        if (fabs(error) > TOL_TIME && t - fsy_last_step_time(n) > worst_step_lag)
+          worst_step_lag = t - fsy_last_step_time(n);
+        error = before;
+      }
     }
+    checks_time++;
+    if (fabs(error) > worst_model_time) worst_model_time = fabs(error);
+    if (error < time_low) time_low = error;
+    if (error > time_high) time_high = error;
+    if (fabs(error) > TOL_TIME)
+      fail("%s o_sync_time %lld, %.0f ns from the model", names[n], sample_time[n], error);
   }
   if (sync_cycle < 0) return 0;
   if (cycle > sync_cycle + window_cycles) return 1;
@@ -829,9 +837,9 @@ int flk_check(long long cycle, const long long *sample_time, const int *sample_v
     for (m = n + 1; m < NODES; m++) {
       double d;
       if (nodes[m].faulty || !sample_valid[m]) continue;
-      d = fabs((double)(sample_time[n] - sample_time[m]));
+      d = fabs((double)((sample_time[n] - label[n]) - (sample_time[m] - label[m])));
       if (d > worst_precision) worst_precision = d;
-      if (d > 1000.0)
+      if (d > PRECISION)
         fail("precision %s-%s %.0f ns above 1 us", names[n], names[m], d);
     }
   }
@@ -855,8 +863,6 @@ void flk_final_node(int n, int clique_count, int loss_count, int drop_port, int 
          node->drops[drop_port][reason]);
 }
 
-int flk_model_state(int n) { return fsy_state(n); }
-
 int flk_state_seen(int n, int state, int dut) {
   node_t *node = &nodes[n];
   int i;
@@ -873,6 +879,9 @@ int flk_model_drops(int n, int p, int reason) { return nodes[n].drops[p][reason]
 long long flk_sync_cycle(void) { return sync_cycle; }
 long long flk_max_cs_tc(void) { return max_tc_cs_relay; }
 double flk_worst_precision(void) { return worst_precision; }
+int flk_precision_samples(void) { return precision_samples; }
+long long flk_tc_checks(int n) { return checks_tc_node[n]; }
+void flk_set_label(int n, long long offset) { label[n] = offset; }
 
 int flk_report(long long cycles) {
   struct timespec end;
@@ -884,6 +893,10 @@ int flk_report(long long cycles) {
   printf("MODEL checks: %lld PCFs (worst dispatch error %.1f ns), %lld corrections (worst step error %.1f ns, %lld skipped), %lld states, %lld times (worst %.1f ns)\n",
          checks_ref, worst_ref_error, checks_corr, worst_step_error, skipped_corr, checks_state,
          checks_time, worst_model_time);
+  if (checks_time) printf("TIME o_sync_time less the model from %.1f to %.1f ns\n", time_low, time_high);
+  printf("STEP seen on o_sync_time up to %.0f ns after the model's step\n", worst_step_lag);
+  printf("TC %lld engine PCFs, smallest margin to the limit %.0f ns\n", checks_tc,
+         checks_tc ? worst_tc_margin : 0.0);
   printf("LINK frames delivered %lld, dropped by the link %lld, refused at the first beat %lld\n",
          frames_delivered, frames_dropped, frames_refused);
   return failures;

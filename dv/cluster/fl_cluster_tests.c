@@ -67,6 +67,7 @@ extern "C" {
 #define CA_OFFSET_NS 1000
 #define CS_PERIOD_NS 100000
 #define LISTEN_NS 300000
+#define LISTEN_COLD_NS 20000  // power-up listen time-out of the experiments
 #define CA_TIMEOUT_NS 200000
 #define THRESH 0x04030302  // loss 4, stable cycles 3, stable 3, integrate 2
 #define TS_SM (DISPATCH_NS + 2 * DMAX_NS + 2 * P_NS + TCO_NS)
@@ -74,6 +75,7 @@ extern "C" {
 #define MARKER 0xABCDEF01u
 #define NODE_FIELDS ((5 << 16) | (3 << 8))  // priority 5, domain 3
 #define FAULT_STEP (-21 * 50)
+#define OFFSET_NS 3000000000LL  // 3,750 cluster cycles
 
 // APB OPERATION TAGS
 enum { TAG_NONE, TAG_ID, TAG_STATUS, TAG_CORR, TAG_COUNTS, TAG_MEMBERS, TAG_CLIQUE, TAG_LOSS, TAG_DROP };
@@ -96,7 +98,8 @@ enum {
   A_WAIT_SYNC,
   A_STRAY_CS,
   A_SEEN_COLD_START,
-  A_ENABLE_ALL
+  A_ENABLE_ALL,
+  A_CHECK_OFFSET
 };
 
 typedef struct {
@@ -112,6 +115,8 @@ typedef struct {
   int polling;
   long long next_poll;
   int poll_status, poll_corr;
+  int final_clique;
+  int shown_state;
   int hold_reset;
   int in_reset;
   int enable_after_config;
@@ -136,9 +141,16 @@ static int verbose;
 static int high_integrity;
 static int test_kind;
 static int min_delay = 500, max_delay = 25000;
-static long long window = 32 * INT_CYCLE;
-static long long max_cycles = 2400000;
+static long long window;
+static long long sync_deadline;
+static long long max_cycles;
 static long long sync_seen = -1;
+static long long sync_base;  // cluster integration cycle at the first SYNC of all
+static int watched = -1;
+static int watch_phase;  // 1 until the node leaves the precision, 2 until it is back
+static int faults;
+static long long fault_cycle[4], fault_left[4], fault_back[4];
+static double fault_worst[4];
 static long long final_at = -1;
 static int final_pending = -1;
 static int finished;
@@ -149,12 +161,40 @@ static const double rho[NODES] = {-2.5e-4, -0.5e-4, -1.5e-4, 0.5e-4, 1.5e-4, 2.5
 
 enum {
   T_EXP1, T_EXP2, T_EXP3, T_EXP4, T_EXP5, T_EXP6, T_STAGGERED, T_RELAYED, T_BABBLING, T_LYING_TIME,
-  T_LYING_CM, T_REMNANT, T_CM_REJOIN, T_COLD_START
+  T_LYING_CM, T_REMNANT, T_CM_REJOIN, T_COLD_START, T_EXP5_STANDARD, T_CLOCK_OFFSET
 };
-static const char *test_names[] = {"exp1", "exp2", "exp3", "exp4", "exp5", "exp6",
-                                   "staggered_power_up", "relayed_cs_two_hops", "babbling_sm",
-                                   "lying_cluster_time", "lying_cm", "remnant", "cm_rejoin",
-                                   "cold_start"};
+
+// The watchdog ends a test that is not in SYNC by sync_by, or that runs past its
+// last scripted event after SYNC plus the checked cycles and 100 us for the final reads.
+typedef struct {
+  const char *name;
+  int experiment;
+  int high_integrity;
+  int listen_ns;  // LISTEN_TIMEOUT until the cluster first reaches SYNC
+  int window;     // integration cycles checked after SYNC
+  int span;       // integration cycles from SYNC to the end of the script
+  int sync_by;    // us
+} test_t;
+
+static const test_t tests[] = {
+    {"exp1", 1, 0, LISTEN_COLD_NS, 32, 32, 600},
+    {"exp2", 1, 0, LISTEN_COLD_NS, 32, 32, 600},
+    {"exp3", 1, 0, LISTEN_COLD_NS, 32, 32, 600},
+    {"exp4", 1, 0, LISTEN_COLD_NS, 32, 32, 600},
+    {"exp5", 1, 1, LISTEN_COLD_NS, 32, 32, 600},
+    {"exp6", 1, 1, LISTEN_COLD_NS, 32, 32, 600},
+    {"staggered_power_up", 0, 0, LISTEN_NS, 12, 12, 1500},
+    {"relayed_cs_two_hops", 0, 0, LISTEN_NS, 12, 12, 1500},
+    {"babbling_sm", 0, 0, LISTEN_NS, 12, 12, 1500},
+    {"lying_cluster_time", 0, 0, LISTEN_NS, 12, 12, 1500},
+    {"lying_cm", 0, 0, LISTEN_NS, 12, 12, 1500},
+    {"remnant", 0, 0, LISTEN_NS, 12, 42, 1500},
+    {"cm_rejoin", 0, 0, LISTEN_NS, 12, 12, 1500},
+    {"cold_start", 0, 0, LISTEN_NS, 4, 4, 1500},
+    {"exp5_standard", 1, 0, LISTEN_COLD_NS, 32, 32, 600},
+    {"clock_offset_seconds", 0, 0, LISTEN_COLD_NS, 12, 12, 600},
+};
+#define TEST_COUNT ((int)(sizeof tests / sizeof tests[0]))
 
 static long long us(double value) { return (long long)(value * 425.0 + 0.5); }
 
@@ -163,6 +203,14 @@ static unsigned draw(unsigned range) {
   rng ^= rng >> 7;
   rng ^= rng << 17;
   return (unsigned)(rng % range);
+}
+
+// Integration cycle of the cluster, counted from the one in which all nodes first were in SYNC.
+static long long cluster_cycle(void) {
+  int n;
+  for (n = 0; n < NODES; n++)
+    if (!flk_faulty(n) && core[n].valid) return core[n].time / CYCLE_NS - sync_base;
+  return -1;
 }
 
 // APB QUEUES
@@ -235,6 +283,11 @@ void flk_apb_done(int n, long long cycle, int rdata, int error) {
       break;
     case TAG_STATUS:
       c->poll_status = rdata;
+      if (n == watched && (rdata & 7) != c->shown_state) {
+        printf("%.1f us %s STATUS state %d, integration cycle %lld\n", cycle * FLK_CYCLE_NS / 1000,
+               names[n], rdata & 7, cluster_cycle());
+        c->shown_state = rdata & 7;
+      }
       break;
     case TAG_CORR:
       c->poll_corr = rdata;
@@ -250,11 +303,12 @@ void flk_apb_done(int n, long long cycle, int rdata, int error) {
       }
       break;
     case TAG_CLIQUE:
-      c->poll_status = rdata;
+      c->final_clique = rdata;
       final_read_done();
       break;
     case TAG_LOSS:
-      flk_final_node(n, c->poll_status, rdata, 0, -1, 0);
+      if (n == watched) printf("%s CLIQUE_COUNT %d, LOSS_COUNT %d\n", names[n], c->final_clique, rdata);
+      flk_final_node(n, c->final_clique, rdata, 0, -1, 0);
       final_read_done();
       break;
     case TAG_DROP:
@@ -296,7 +350,7 @@ static void configure(int n) {
   wr(n, REG_DISPATCH, DISPATCH_NS);
   wr(n, REG_CA_OFFSET, CA_OFFSET_NS);
   wr(n, REG_CS_PERIOD, CS_PERIOD_NS);
-  wr(n, REG_LISTEN_TIMEOUT, LISTEN_NS);
+  wr(n, REG_LISTEN_TIMEOUT, sync_seen < 0 ? tests[test_kind].listen_ns : LISTEN_NS);
   wr(n, REG_CA_TIMEOUT, CA_TIMEOUT_NS);
   wr(n, REG_THRESH, THRESH);
   wr(n, REG_RATE, 4);
@@ -414,6 +468,22 @@ static void on_sync(long long s) {
       omission(s, CM1, (1 << SM3) | (1 << SM4), 27);
       correction_faults(s, SM3, 1);
       break;
+    case T_EXP5_STANDARD:
+      omission(s, SM2, 1 << CM1, 22);
+      omission(s, CM1, (1 << SM3) | (1 << SM4), 27);
+      correction_faults(s, SM3, 0);
+      break;
+    case T_CLOCK_OFFSET:
+      // SM4 joins through links that add OFFSET_NS to the cluster time it hears and take it
+      // off what it sends, so its clock runs seconds ahead while the cluster agrees.
+      flk_rule(FLK_CTIME, CM1, 1 << SM4, 0, 0, (long long)1 << 62, OFFSET_NS);
+      flk_rule(FLK_CTIME, CM2, 1 << SM4, 0, 0, (long long)1 << 62, OFFSET_NS);
+      flk_rule(FLK_CTIME, SM4, (1 << CM1) | (1 << CM2), 0, 0, (long long)1 << 62, -OFFSET_NS);
+      flk_set_label(SM4, OFFSET_NS);
+      at(s, A_RELEASE, SM4, 1, 0);
+      at(s + 1, A_WAIT_VALID, SM4, 0, s + 6 * INT_CYCLE);
+      at(s + 8 * INT_CYCLE, A_CHECK_OFFSET, SM4, 0, 0);
+      break;
     case T_EXP6:
       silent_restarts(s + us(40), SM1);
       correction_faults(s, SM3, 1);
@@ -479,9 +549,19 @@ static int run_action(action_t *a, long long cycle) {
     case A_STEP:
       // Just after the node's correction point, so the step is taken at once.
       if (cycle_time(n) < TS_SM + PI_NS + 5000 || cycle_time(n) > TS_SM + PI_NS + 6000) return 0;
-      printf("%s SW_STEP %d ns at cycle %lld\n", names[n], FAULT_STEP, cycle);
+      printf("%s SW_STEP %d ns at cycle %lld, integration cycle %lld\n", names[n], FAULT_STEP, cycle,
+             cluster_cycle());
       flk_set_faulty(n, 1);
       wr(n, REG_SW_STEP, FAULT_STEP);
+      if (faults < 4) {
+        fault_cycle[faults] = cluster_cycle();
+        fault_left[faults] = -1;
+        fault_back[faults] = -1;
+        fault_worst[faults] = 0.0;
+        faults++;
+      }
+      watched = n;
+      watch_phase = 1;
       if (a->a) at(cycle + us(100), A_FAULTY, n, 0, 0);
       return 1;
     case A_WAIT_VALID:
@@ -573,6 +653,16 @@ static int run_action(action_t *a, long long cycle) {
         if (core[k].count || core[k].busy) return 0;
       for (k = 0; k < NODES; k++) enable(k);
       return 1;
+    case A_CHECK_OFFSET: {
+      double ahead = core[n].time - cycle * FLK_CYCLE_NS;
+      printf("%s synchronized clock %.6f s ahead of its free-running timer\n", names[n], ahead * 1e-9);
+      if (!core[n].valid || ahead < 1e9) {
+        snprintf(text, sizeof text, "%s o_sync_time %lld, not seconds ahead in SYNC", names[n],
+                 core[n].time);
+        flk_fail(text);
+      }
+      return 1;
+    }
   }
   return 1;
 }
@@ -584,26 +674,21 @@ void flk_init(const char *test, int seed, int verbosity) {
   verbose = verbosity;
   rng ^= (uint64_t)seed * 0x9E3779B97F4A7C15ull;
   test_kind = -1;
-  for (n = 0; n < (int)(sizeof test_names / sizeof test_names[0]); n++)
-    if (!strcmp(test, test_names[n])) test_kind = n;
-  high_integrity = test_kind == T_EXP5 || test_kind == T_EXP6;
-  if (test_kind == T_RELAYED) min_delay = 15500;
-  if (test_kind >= T_STAGGERED) {
-    window = 12 * INT_CYCLE;
-    max_cycles = 2000000;
-  }
-  if (test_kind == T_COLD_START) {
-    window = 4 * INT_CYCLE;
-    max_cycles = 800000;
-  }
-  flk_link_init(seed, min_delay, max_delay, verbosity);
-  flk_set_window(window);
-  printf("test %s, seed %d, %s integrity\n", test, seed, high_integrity ? "high" : "standard");
+  for (n = 0; n < TEST_COUNT; n++)
+    if (!strcmp(test, tests[n].name)) test_kind = n;
   if (test_kind < 0) {
     snprintf(verdict, sizeof verdict, "TEST FAIL unknown test %s", test);
     finished = 1;
     return;
   }
+  high_integrity = tests[test_kind].high_integrity;
+  window = tests[test_kind].window * INT_CYCLE;
+  sync_deadline = us(tests[test_kind].sync_by);
+  max_cycles = sync_deadline;
+  if (test_kind == T_RELAYED) min_delay = 15500;
+  flk_link_init(seed, min_delay, max_delay, verbosity);
+  flk_set_window(window);
+  printf("test %s, seed %d, %s integrity\n", test, seed, high_integrity ? "high" : "standard");
   for (n = 0; n < NODES; n++) {
     int p;
     core[n].hold_reset = 1;
@@ -614,7 +699,10 @@ void flk_init(const char *test, int seed, int verbosity) {
   }
 
   // power-up
-  if (test_kind == T_STAGGERED) {
+  if (test_kind == T_CLOCK_OFFSET) {
+    for (n = CM1; n <= SM3; n++) at(8, A_RELEASE, n, 1, 0);
+    flk_set_faulty(SM4, 1);
+  } else if (test_kind == T_STAGGERED) {
     for (n = CM1; n <= SM1; n++) at(8, A_RELEASE, n, 1, 0);
     for (n = SM2; n <= SM4; n++) at(8 + us(150 + 10 * (n - SM2)), A_RELEASE, n, 1, 0);
   } else {
@@ -628,7 +716,64 @@ void flk_sample(int n, long long time_ns, int valid) {
   core[n].valid = valid;
 }
 
-static void start_final(long long cycle) {
+// RECOVERY OF A FAULTY NODE
+static void watch_recovery(void) {
+  int m, inside;
+  double worst = 0.0;
+  if (watched < 0 || !watch_phase || core[watched].in_reset) return;
+  for (m = 0; m < NODES; m++) {
+    double d;
+    if (m == watched || flk_faulty(m) || !core[m].valid) continue;
+    d = (double)llabs(core[watched].time - core[m].time);
+    if (d > worst) worst = d;
+  }
+  if (worst > fault_worst[faults - 1]) fault_worst[faults - 1] = worst;
+  inside = core[watched].valid && worst <= 1000.0;
+  if (watch_phase == 1 && !inside) {
+    fault_left[faults - 1] = cluster_cycle();
+    watch_phase = 2;
+  } else if (watch_phase == 2 && inside) {
+    fault_back[faults - 1] = cluster_cycle();
+    watch_phase = 0;
+  }
+}
+
+// RESULTS
+static void report_result(void) {
+  char back[160] = "";
+  int i, used = 0;
+  for (i = 0; i < faults; i++) {
+    printf("FAULT %d: %s SW_STEP %d ns in integration cycle %lld, largest offset %.0f ns, ", i + 1,
+           names[watched], FAULT_STEP, fault_cycle[i], fault_worst[i]);
+    if (fault_left[i] < 0)
+      printf("never outside the precision\n");
+    else if (fault_back[i] < 0)
+      printf("outside the precision from integration cycle %lld, not back\n", fault_left[i]);
+    else
+      printf("outside the precision from integration cycle %lld, back in integration cycle %lld\n",
+             fault_left[i], fault_back[i]);
+    if (fault_back[i] >= 0)
+      used += snprintf(back + used, sizeof back - used, "%s%lld", used ? ", " : "", fault_back[i]);
+    else
+      used += snprintf(back + used, sizeof back - used, "%s%s", used ? ", " : "",
+                       fault_left[i] < 0 ? "never out" : "not back");
+  }
+  if (tests[test_kind].experiment) {
+    printf("RESULT %s: worst pairwise offset %.0f ns among fault-free nodes over %d integration "
+           "cycles, limit 1000 ns, %s",
+           test_name, flk_worst_precision(), tests[test_kind].window,
+           flk_worst_precision() <= 1000.0 && flk_precision_samples() > 0 ? "met" : "missed");
+    if (faults)
+      printf(", faulty %s back within precision in integration cycle %s", names[watched], back);
+    printf("\n");
+  }
+  if (test_kind == T_CLOCK_OFFSET) {
+    printf("RESULT %s: %lld PCFs of SM4 sent with TC within the limit\n", test_name, flk_tc_checks(SM4));
+    if (flk_tc_checks(SM4) < 10) flk_fail("too few PCFs of SM4 for the TC check");
+  }
+}
+
+static void start_final(void) {
   int n, p, r;
   static const int reasons[3] = {6, 15, 16};  // PCF_SOURCE, PCF_INVALID, PCF_TC
   final_pending = 0;
@@ -644,7 +789,6 @@ static void start_final(long long cycle) {
         final_pending++;
       }
   }
-  (void)cycle;
 }
 
 int flk_tick(long long cycle) {
@@ -686,22 +830,28 @@ int flk_tick(long long cycle) {
       }
     }
     over = flk_check(cycle, times, valid);
+    watch_recovery();
     if (sync_seen < 0 && flk_sync_cycle() >= 0) {
       sync_seen = flk_sync_cycle();
+      sync_base = core[SM1].time / CYCLE_NS;
+      max_cycles = sync_seen + tests[test_kind].span * INT_CYCLE + us(100);
       on_sync(sync_seen);
     }
     if (over && final_at < 0) final_at = cycle + us(60);
   }
 
-  if (final_at >= 0 && cycle >= final_at && final_pending < 0) start_final(cycle);
+  if (final_at >= 0 && cycle >= final_at && final_pending < 0) start_final();
   if (final_pending == 0) finished = 1;
   if (cycle >= max_cycles) {
-    flk_fail("watchdog");
-    snprintf(verdict, sizeof verdict, "TEST FAIL watchdog");
+    snprintf(verdict, sizeof verdict, "TEST FAIL watchdog at cycle %lld, %s", cycle,
+             sync_seen < 0 ? "the cluster never reached SYNC" : "the final reads did not finish");
+    flk_fail(verdict);
     flk_report(cycle);
     return 1;
   }
   if (!finished) return 0;
+
+  report_result();
 
   for (n = 0; n < NODES; n++)
     printf("%s first o_sync_valid at %.1f us\n", names[n],

@@ -49,6 +49,9 @@
 #define EDGE_GUARD 8.0  // ns; decisions this close to an edge are flagged
 #define TX_SLACK 6000.0 // ns a dispatched PCF may wait in the egress queue
 #define TIMER_SLACK 1000.0
+#define STEP_LAND_SM 320.0  // latest landing of an engine step after its decision, ns
+#define STEP_LAND_CM 64.0
+#define SW_STEP_LAND 2      // cycles, four to o_sync_time less its two output registers
 
 typedef struct {
   int used;
@@ -105,6 +108,8 @@ typedef struct {
   int64_t ctime;
   int64_t trim;
   double last_step_t;
+  double last_step;
+  double last_step_late;  // latest instant the core may land the last step
   double now;
 
   // protocol
@@ -235,7 +240,7 @@ static void send(node_t *n, double t, int type, int cycle, int64_t ctime, uint32
   emit(n, &event);
 }
 
-// Timeouts are ours to count in ns, the core may count them coarser.
+// Timer-driven PCFs get extra slack, because a core may count its timeouts coarser.
 static void send_timed(node_t *n, double t, int type) {
   fsy_event event;
   memset(&event, 0, sizeof event);
@@ -275,9 +280,27 @@ static void set_ct(node_t *n, double t, double ct) {
   n->anchor_ct = ct;
 }
 
-static void step_clock(node_t *n, double t, double step) {
-  set_ct(n, t, ct_at(n, t) + step);
+static double period_ns(node_t *n) { return reg(n, R_PERIOD) / 268435456.0; }
+
+static double engine_land(node_t *n, double t) {
+  return t + (role(n) == FSY_ROLE_CM ? STEP_LAND_CM : STEP_LAND_SM);
+}
+
+// Steps taken at one instant add up, so the clock before them stays known.
+static void note_step(node_t *n, double t, double step, double late) {
+  if (n->last_step_t == t) {
+    n->last_step += step;
+    if (late > n->last_step_late) n->last_step_late = late;
+    return;
+  }
   n->last_step_t = t;
+  n->last_step = step;
+  n->last_step_late = late;
+}
+
+static void step_clock(node_t *n, double t, double step, double late) {
+  set_ct(n, t, ct_at(n, t) + step);
+  note_step(n, t, step, late);
 }
 
 // STATES
@@ -330,9 +353,11 @@ static void discard_ca(node_t *n) {
 // Integrate (or align, with cycle 0 and cluster time 0) so that tp lies at TS.
 static void integrate(node_t *n, double t, double tp, int cycle, int64_t ctime) {
   int was = n->state;
+  double before = (double)n->ctime + ct_at(n, t);
   n->cycle = cycle;
   n->ctime = ctime;
   set_ct(n, t, ts(n) + (t - tp));
+  note_step(n, t, (double)n->ctime + n->anchor_ct - before, engine_land(n, t));
   n->skip_ctime = ctime;
   n->dispatch_done = INT64_MIN;
   n->corr_done = INT64_MIN;
@@ -395,7 +420,7 @@ static void correction_point(node_t *n, double t) {
     int64_t limit = reg(n, R_RATE_LIMIT);
     int64_t delta = (int64_t)floor(step * 65536.0) >> (reg(n, R_RATE) & 31);
     event.step = step;
-    step_clock(n, t, step);
+    step_clock(n, t, step, engine_land(n, t));
     n->trim += delta;
     if (n->trim > limit) n->trim = limit;
     if (n->trim < -limit) n->trim = -limit;
@@ -734,6 +759,7 @@ void fsy_reset(int node) {
   n->skip_ctime = INT64_MIN;
   n->last_in_ctime = INT64_MIN;
   n->last_step_t = -NEVER;
+  n->last_step_late = -NEVER;
   node_ready[node] = 1;
 }
 
@@ -747,7 +773,7 @@ void fsy_write(int node, int addr, int data, double t) {
     return;
   }
   if (addr == R_SW_STEP) {
-    step_clock(n, t, (double)(int32_t)value);
+    step_clock(n, t, (double)(int32_t)value, t + SW_STEP_LAND * period_ns(n));
     return;
   }
   if (addr == R_CLIQUE_COUNT) {
@@ -861,6 +887,12 @@ int64_t fsy_sync_time(int node) {
 }
 double fsy_now(int node) { return get(node)->now; }
 double fsy_last_step_time(int node) { return get(node)->last_step_t; }
+double fsy_last_step(int node) { return get(node)->last_step; }
+double fsy_last_step_late(int node) { return get(node)->last_step_late; }
+int64_t fsy_sync_time_before(int node, double lag) {
+  node_t *n = get(node);
+  return n->ctime + (int64_t)floor(ct_at(n, n->now - lag));
+}
 double fsy_next_correction(int node) {
   node_t *n = get(node);
   if (!synced(n) || n->corr_done == n->ctime) return NEVER;
