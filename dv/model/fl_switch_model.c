@@ -180,6 +180,7 @@ static struct {
   uint32_t irq;
   long long step_ns;
   long long unsync_from;  /* synchronized ns at which the clock last lost sync */
+  int engine_synced;      /* engine in SYNC or STABLE, as the testbench drives it */
   /* free-running timer in 2^-28 ns as base plus cycles x PERIOD */
   unsigned __int128 time_base;
   long long time_base_cycle;
@@ -380,7 +381,23 @@ long long fsm_free_ns(long long cycle) { return (long long)(time_units(cycle) >>
 
 long long fsm_sync_ns(long long cycle) { return fsm_free_ns(cycle) + S.step_ns; }
 
-int fsm_sync_valid(void) { return role() == 3 && engine_en(); }
+int fsm_sync_valid(void) { return engine_en() && (role() == 3 || S.engine_synced); }
+
+/* The model has no protocol engine. A test that runs one tells the model when it
+   synchronized and which corrections it made, after checking them itself. */
+void fsm_engine_sync(long long cycle, int synced) {
+  int was_synced;
+  fsm_advance(cycle);
+  was_synced = fsm_sync_valid();
+  S.engine_synced = synced != 0;
+  if (was_synced && !fsm_sync_valid()) S.unsync_from = fsm_sync_ns(cycle);
+  if (!was_synced && fsm_sync_valid()) skip_instants(S.unsync_from, fsm_sync_ns(cycle));
+}
+
+void fsm_engine_step(long long cycle, long long delta_ns) {
+  fsm_advance(cycle);
+  S.step_ns += delta_ns;
+}
 
 long long fsm_swap_due(void) { return S.swap_pending ? S.swap_due : -1; }
 

@@ -55,6 +55,8 @@ long long fsm_free_ns(long long cycle);
 long long fsm_sync_ns(long long cycle);
 int fsm_sync_valid(void);
 void fsm_advance(long long cycle);
+void fsm_engine_sync(long long cycle, int synced);
+void fsm_engine_step(long long cycle, long long delta_ns);
 long long fsm_swap_due(void);
 
 /* FRAMES */

@@ -86,6 +86,8 @@ package fl_tb_pkg;
   import "DPI-C" function longint fsm_sync_ns(input longint cycle);
   import "DPI-C" function int fsm_sync_valid();
   import "DPI-C" function void fsm_advance(input longint cycle);
+  import "DPI-C" function void fsm_engine_sync(input longint cycle, input int synced);
+  import "DPI-C" function void fsm_engine_step(input longint cycle, input longint delta_ns);
   import "DPI-C" function longint fsm_swap_due();
   import "DPI-C" function int fsm_frame_in(input int port, input byte unsigned data[2048],
                                            input int len, input int tuser,
@@ -266,6 +268,7 @@ package fl_tb_pkg;
     longint      span_pi;
     longint      cycle_ns = 20000;
     longint      span_frames;
+    longint      span_settle;  // cycles after a step in which the span is not checked
     longint      guard_margin = -1;
     longint      dropped_copy[int];  // copies the model withdrew after ingress, by tag
 
@@ -444,7 +447,9 @@ package fl_tb_pkg;
                           port, c.tag, len, m.tx_rise_sync, ends, next));
         if (next >= 0 && (guard_margin < 0 || next - longint'(ends) < guard_margin))
           guard_margin = next - longint'(ends) < 0 ? 0 : next - longint'(ends);
-        if (span_check && next >= 0 && spans_step(m.tx_rise_sync, m.tx_rise_sync + wire_ns)) begin
+        // After a backward step the clock passes the span a second time, and no step follows.
+        if (span_check && next >= 0 && spans_step(m.tx_rise_sync, m.tx_rise_sync + wire_ns) &&
+            !stepped_within(m.tx_rise_cycle - span_settle, m.tx_rise_cycle)) begin
           span_frames++;
           if (m.tx_rise_sync + wire_ns + span_pi > next + 2.0)
             error($sformatf("port %0d frame tag %0d (%0d bytes) spans the step span from %0d ns and leaves %0.1f ns before the instant at %0d ns, less than PI %0d ns",
@@ -453,6 +458,11 @@ package fl_tb_pkg;
         end
       end
       fsm_copy_done(c.id, port, m.tx_last_cycle);
+    endfunction
+
+    function bit stepped_within(longint from, longint to);
+      foreach (step_shown[i]) if (step_shown[i] > from && step_shown[i] <= to) return 1;
+      return 0;
     endfunction
 
     function bit spans_step(longint from, real to);

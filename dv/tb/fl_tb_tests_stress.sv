@@ -6,6 +6,23 @@ package fl_tb_tests_stress_pkg;
   class fl_tests_stress extends fl_tests_iso;
     fl_frame either[$];  // TT frames whose copies may start in their window or be dropped as TT_LATE
 
+    // compressed INs and their corrections
+    localparam real PERIOD_EXACT = 631612838.0 / 268435456.0;  // PERIOD reset value in ns
+    int      in_cycle_len;
+    int      in_dmax;
+    int      in_pi;
+    longint  in_ts;
+    longint  in_cycle;  // first-beat cycle of the IN integrated on
+    real     in_tc;
+    longint  in_time;   // its permanence point on the synchronized clock
+    real     step_sum;
+    int      step_want[$];
+    bit      in_stop;
+    int      steps_seen;
+    int      full_forward;
+    int      full_back;
+    longint  land_worst = -1;
+
     function new(virtual fl_core_if core, virtual fl_apb_if apbif);
       super.new(core, apbif);
     endfunction
@@ -23,12 +40,6 @@ package fl_tb_tests_stress_pkg;
     endtask
 
     // HELPERS
-    // Starts the write so that the step lands at the given synchronized time
-    task automatic step_at(longint ns, int delta);
-      wait_until(cycle_at(ns) - 4);
-      reg_write(fl_pkg::REG_SW_STEP, delta);
-    endtask
-
     task automatic sync_switch(longint ns, bit on);
       wait_until(cycle_at(ns) - 3);
       reg_write(fl_pkg::REG_CTRL, on ? 32'h113 : 32'h013);
@@ -75,37 +86,133 @@ package fl_tb_tests_stress_pkg;
     endfunction
 
     // GUARD_CORRECTION
-    // DMAX is cut to 100 ns so that the step span after the correction point nearly matches
-    // for the SM and CM forms of TS. Steps land only where the two spans overlap, and the
-    // instants sit at the first offset the configuration rules allow after either span.
+    // The core runs as a client and integrates on one compressed IN per cycle from port 7.
+    // Each IN's TC is written after its first beat has been taken, so the permanence point,
+    // and with it the correction, is placed to 2^-16 ns whatever the MAC start jitter.
+    task automatic send_in(longint n, int delta, bit first);
+      fl_frame f = pcf(7, 'hB00, 'h20, int'(n % 2), 1, 0);
+      longint limit;
+      real dt;
+      f.put(40, n * in_cycle_len, 8);
+      f.first_cycle = -1;
+      wait_until(cycle_at(n * in_cycle_len + in_ts - delta - in_dmax + 200));
+      mac[7].sendq.push_front(f);
+      limit = core.cycle + 1000;
+      while (f.first_cycle < 0 && core.cycle < limit) wait_cycles(1);
+      if (f.first_cycle < 0) begin
+        error($sformatf("compressed IN of cycle %0d never reached the core", n));
+        return;
+      end
+
+      if (first) begin
+        dt = fsm_free_ns(f.first_cycle) + in_dmax - (n * in_cycle_len + in_ts);
+        in_cycle = f.first_cycle;
+        in_tc = dt;
+        in_time = n * in_cycle_len + in_ts;
+        step_sum = 0;
+      end else begin
+        dt = (f.first_cycle - in_cycle) * PERIOD_EXACT + in_tc + in_time + step_sum -
+             (n * in_cycle_len + in_ts) + delta;
+        if (delta != 0) step_want.push_back(delta);
+      end
+      if (dt < 0 || dt > in_dmax)
+        error($sformatf("compressed IN of cycle %0d needs a TC of %0.3f ns, outside 0..%0d", n, dt,
+                        in_dmax));
+      f.put(32, longint'(dt * 65536.0), 8);
+      if (mac[7].lf != f || mac[7].lf_beat > 4)
+        error($sformatf("TC of the compressed IN of cycle %0d written after its beat left", n));
+    endtask
+
+    // Pairs of opposite sign, so the clock returns to its phase every cluster cycle
+    task automatic feed_ins(longint first, int pi);
+      int size = 0;
+      for (longint n = first; !in_stop; n++) begin
+        if (n % 2 == 0) size = (n / 2) % 2 == 0 ? pi - 1 : $urandom_range(pi - 1, 50);
+        wait_until(cycle_at(n * in_cycle_len + 1000));
+        if (in_stop) break;
+        send_in(n, n % 2 ? -size : size, 0);
+      end
+    endtask
+
+    // Each jump of o_sync_time must be the next correction due and land in the span
+    task automatic watch_steps(longint cp);
+      longint last = longint'(core.s_sync_time);
+      bit valid_lost;
+      while (!in_stop) begin
+        longint now;
+        longint jump;
+        wait_cycles(1);
+        now = longint'(core.s_sync_time);
+        jump = now - last;
+        if (core.s_sync_valid !== 1'b1 && !valid_lost) begin
+          error($sformatf("o_sync_valid fell at cycle %0d", core.cycle));
+          valid_lost = 1;
+        end
+        if (jump >= 0 && jump <= 6) begin
+          last = now;
+          continue;
+        end
+
+        if (step_want.size() == 0) begin
+          error($sformatf("o_sync_time jumped by %0d ns at cycle %0d with no correction due", jump,
+                          core.cycle));
+        end else begin
+          int want = step_want.pop_front();
+          longint at = last % in_cycle_len;
+          int corr;
+          if (real'(jump) < want + PERIOD_EXACT - 1.5 || real'(jump) > want + PERIOD_EXACT + 1.5)
+            error($sformatf("o_sync_time jumped by %0d ns at cycle %0d, correction %0d ns expected",
+                            jump, core.cycle, want));
+          if (at + 3 < cp || at > cp + 320)
+            error($sformatf("correction of %0d ns landed at cycle time %0d, outside %0d..%0d", want,
+                            at, cp, cp + 320));
+          if (at - cp > land_worst) land_worst = at - cp;
+          sb.log_step(core.cycle, want);
+          fsm_engine_step(core.cycle, want);
+          step_sum += want;
+          steps_seen++;
+          if (want >= in_pi - 1) full_forward++;
+          if (want <= 1 - in_pi) full_back++;
+
+          wait_cycles(4);
+          read_raw(fl_pkg::REG_LAST_CORR, corr);
+          if (corr > longint'(want) * 65536 + 256 || corr < longint'(want) * 65536 - 256)
+            error($sformatf("LAST_CORR 0x%08h after a correction of %0d ns", corr, want));
+          now = longint'(core.s_sync_time);
+        end
+        last = now;
+      end
+    endtask
+
     task automatic guard_correction();
       longint cluster = 40000;
       longint k;
-      longint cp_sm;
-      longint cp_cm;
+      longint n;
+      longint cp;
       longint instant;
-      longint span_lo;
-      longint span_hi;
-      int pi = 500;
+      longint limit;
+      longint phase;
       int copies;
-      int steps;
       int conforming[$];
-      int dmax = 100;
-      void'($value$plusargs("dmax=%d", dmax));
-      start(1);
-      reg_write(fl_pkg::REG_DMAX, dmax);
+      in_cycle_len = 20000;
+      in_dmax = 2000;
+      in_pi = 500;
+      in_ts = 1000 + 2 * in_dmax + 2 * 500 + 1000;
+      cp = in_ts + in_pi;
+      instant = cp + in_pi + 320 + 1;
+      start(0);
 
-      // correction points, F = 1, and the SM span alone when the two do not overlap
-      cp_sm = 1000 + 2 * dmax + 2 * 500 + 1000 + pi;
-      cp_cm = 1000 + dmax + 2 * 500 + 1000 + pi;
-      span_lo = cp_sm;
-      span_hi = cp_cm + 320 >= cp_sm + 40 ? cp_cm + 320 : cp_sm + 320;
-      instant = cp_sm + pi + 320 + 1;
+      // The model has no view of the client's clock, so its phase is checked here.
+      time_check = 0;
+      reg_write(fl_pkg::REG_NODE, 32'h00115A00);
+      reg_write(fl_pkg::REG_PCF_ETYPE, 32'h000088F7);
+      vl_set('hB00, RC, 7, 'h00, 0, 0, 'h7F, 0, 2);
       sb.span_check = 1;
-      sb.span_lo = span_lo;
-      sb.span_hi = span_hi;
-      sb.span_pi = pi;
-      sb.cycle_ns = 20000;
+      sb.span_lo = cp;
+      sb.span_hi = cp + 320;
+      sb.span_pi = in_pi;
+      sb.cycle_ns = in_cycle_len;
+      sb.span_settle = longint'((in_pi + 320) / PERIOD_NS) + 4;
 
       for (int p = 0; p < 7; p++) begin
         vl_set('hF00 + p, BE, p, 1 << ((p + 1) % 8));
@@ -133,7 +240,33 @@ package fl_tb_tests_stress_pkg;
       swap();
       link_up();
 
+      // integrate, SC with F = 1, at the phase the clock already has
+      reg_write(fl_pkg::REG_CTRL, 32'h111);
+      n = fsm_sync_ns(core.cycle) / in_cycle_len + 2;
+      send_in(n, 0, 1);
+      limit = core.cycle + 2000;
+      while (core.s_sync_valid !== 1'b1 && core.cycle < limit) wait_cycles(1);
+      if (core.s_sync_valid !== 1'b1) begin
+        error($sformatf("no integration on the compressed IN of cycle %0d", n));
+        return;
+      end
+      fsm_engine_sync(core.cycle, 1);
+
+      // o_sync_valid rises a few cycles before o_sync_time shows the new phase
+      wait_cycles(16);
+      phase = longint'(core.s_sync_time) - fsm_sync_ns(core.cycle - 2);
+      if (phase < -7 || phase > 7)
+        error($sformatf("o_sync_time %0d ns off the integration point after integration", phase));
+      $display("integrated at cycle %0d, o_sync_time %0d ns from the predicted phase", core.cycle,
+               phase);
+      fork
+        feed_ins(n + 1, in_pi);
+        watch_steps(cp);
+      join_none
+
+      // TT and conforming RC, planned while the clock is at its base phase
       k = next_cluster(cluster) + 1;
+      wait_until(cycle_at((k - 1) * cluster + 20000 + cp + 1000));
       for (longint j = k; j < k + 4; j++)
         for (int c = 0; c < 2; c++) begin
           longint at = j * cluster + 20000 * c;
@@ -166,21 +299,13 @@ package fl_tb_tests_stress_pkg;
         mac[p].dic = 1;
       end
 
-      // steps in pairs of opposite sign, the first pair a full PI forward
-      for (int pair = 0; pair < 4; pair++) begin
-        int size = pair == 0 ? pi : $urandom_range(pi, 50);
-        int sign = pair % 2 ? -1 : 1;
-        for (int half = 0; half < 2; half++) begin
-          longint base = (k + pair) * cluster + 20000 * half;
-          longint land = base + span_lo + $urandom_range(int'(span_hi - span_lo) - 20, 20);
-          step_at(land, half ? -sign * size : sign * size);
-          steps++;
-        end
-      end
-
+      // the INs keep the client in sync until every TT copy has left
       wait_until(cycle_at((k + 4) * cluster + 5000));
       stop_traffic();
-      finish_traffic(40000);
+      drain(40000);
+      in_stop = 1;
+      wait_cycles(20);
+      final_checks();
       expect_count("TT copies", sb.tt_seen, copies);
       foreach (conforming[i])
         if (sb.drop_tag.exists(conforming[i]))
@@ -190,8 +315,11 @@ package fl_tb_tests_stress_pkg;
         error($sformatf("only %0d RC frames over contract", sb.reason_seen[9]));
       if (sb.span_frames < 20)
         error($sformatf("only %0d frames spanned the step span", sb.span_frames));
-      $display("guard_correction: %0d steps up to %0d ns landing in %0d..%0d ns, instants at %0d ns",
-               steps, pi, span_lo, span_hi, instant);
+      if (steps_seen < 8 || full_forward < 2 || full_back < 2)
+        error($sformatf("%0d corrections seen, %0d of +%0d ns and %0d of -%0d ns", steps_seen,
+                        full_forward, in_pi - 1, full_back, in_pi - 1));
+      $display("guard_correction: %0d corrections (%0d of +%0d ns, %0d of -%0d ns) landing up to %0d ns after the correction point at %0d ns, instants at %0d ns",
+               steps_seen, full_forward, in_pi - 1, full_back, in_pi - 1, land_worst, cp, instant);
       tt_start_report();
     endtask
 
