@@ -12,9 +12,17 @@ RTL_F      := rtl/fl_tte.f
 RTL_SRC    := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f rtl/*/*.f)
 
 # Simulation builds: assertions on, X and initial values randomized per seed
-VSIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-              --x-assign unique --x-initial unique -O2 \
-              -CFLAGS "-O2 -std=c++17" --build-jobs $(NPROC) -Irtl -Idv/tb -Idv/model
+VSIM_FLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+              --x-assign unique --x-initial unique -O2 -CFLAGS -std=c++17 \
+              -Irtl -Idv/tb -Idv/model
+
+# C++ OPTIMIZATION
+# Run-once code (constructors, Syms, initial blocks) is built at -O0, because at
+# -O2 single cluster files took 7 to 8 minutes for no gain in run time.
+VSIM_OPT_FAST ?= -O2
+VSIM_OPT_SLOW ?= -O0
+VSIM_CXX       = $(MAKE) --no-print-directory -j$(NPROC) -C $(@D) -f $(@F).mk \
+                 OPT_FAST="$(VSIM_OPT_FAST)" OPT_GLOBAL="$(VSIM_OPT_FAST)" OPT_SLOW="$(VSIM_OPT_SLOW)"
 
 UNITS      := bufmgr compress protocol
 
@@ -33,7 +41,7 @@ lint:
 # ELABORATION
 elab:
 	mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	TMPDIR=/tmp FL_ELAB_DIR=$(BUILD)/elab $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 	$(PYTHON) syn/check_elab.py $(BUILD)/elab/yosys.log
 
 # UNIT TESTBENCHES
@@ -43,6 +51,7 @@ $(UNIT_BINS): $(BUILD)/unit/%: $(RTL_SRC) $$(wildcard dv/unit/$$(*D)/*)
 	$(VERILATOR) $(VSIM_FLAGS) --Mdir $(@D) --top-module tb_$(*D) -o Vtb_$(*D) \
 	  -f $(RTL_F) $(wildcard dv/unit/$(*D)/*.sv) $(wildcard dv/unit/$(*D)/*.c dv/unit/$(*D)/*.cpp) \
 	  -Idv/unit/$(*D)
+	$(VSIM_CXX)
 
 unit: $(UNIT_BINS)
 
@@ -54,6 +63,7 @@ $(BUILD)/top/Vtb_top: $(RTL_SRC) $(TOP_SV) $(MODEL_C) $(wildcard dv/model/*.h dv
 	$(VERILATOR) $(VSIM_FLAGS) --Mdir $(@D) --top-module tb_top -o Vtb_top \
 	  -f $(RTL_F) dv/tb/fl_tb_pkg.sv $(filter-out dv/tb/fl_tb_pkg.sv,$(TOP_SV)) \
 	  $(MODEL_C) $(wildcard dv/tb/*.c)
+	$(VSIM_CXX)
 
 top: $(BUILD)/top/Vtb_top
 
@@ -62,6 +72,7 @@ $(BUILD)/cluster/Vtb_cluster: $(RTL_SRC) $(CLUSTER_SV) $(MODEL_C) $(wildcard dv/
 	mkdir -p $(@D)
 	$(VERILATOR) $(VSIM_FLAGS) --Mdir $(@D) --top-module tb_cluster -o Vtb_cluster \
 	  -f $(RTL_F) $(CLUSTER_SV) $(MODEL_C) $(wildcard dv/cluster/*.c)
+	$(VSIM_CXX)
 
 cluster: $(BUILD)/cluster/Vtb_cluster
 
@@ -84,6 +95,7 @@ $(BUILD)/model/%.done: dv/model/murphi/%.m
 
 include dv/mutants/mutants.mk
 include syn/synth.mk
+include syn/pnr.mk
 include dv/formal/formal.mk
 
 clean:

@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
-"""Run every listed simulation test and report one line per test."""
 import argparse
 import concurrent.futures
+import json
 import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -18,6 +19,10 @@ SUITES = {
     "top": ("dv/tb/tests.txt", "top/Vtb_top"),
     "cluster": ("dv/cluster/tests.txt", "cluster/Vtb_cluster"),
 }
+
+# Start order when no earlier run has been recorded, longest suite first
+SUITE_RANK = {"cluster": 3, "top": 2, "bufmgr": 1, "compress": 1, "protocol": 1}
+
 PASS_MARK = re.compile(r"^TEST PASS\b", re.M)
 ERROR_MARK = re.compile(r"%Error|%Fatal|Assertion failed|TEST FAIL", re.M)
 KNOWN_ROW = re.compile(r"^\s*\*\s+-\s+``([\w./-]+)``", re.M)
@@ -41,6 +46,15 @@ def known_failures(path):
         return set(KNOWN_ROW.findall(handle.read()))
 
 
+def read_record(path):
+    try:
+        with open(path) as handle:
+            return json.load(handle)
+    except (OSError, ValueError):
+        return {}
+
+
+# ONE TEST
 def run_one(build, suite, name, args, seed, timeout):
     binary = os.path.join(build, SUITES[suite][1])
     logdir = os.path.join(build, "logs", suite)
@@ -48,29 +62,45 @@ def run_one(build, suite, name, args, seed, timeout):
     log = os.path.join(logdir, name + ".log")
     cmd = [binary, "+test=" + name, "+seed=%d" % seed, "+verilator+seed+%d" % seed,
            "+verilator+rand+reset+2"] + args
-    start = time.time()
-    if not os.path.exists(binary):
-        verdict, note = False, "binary missing"
-        out = ""
-    else:
-        try:
-            proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                  timeout=timeout, text=True, errors="replace")
-            out = proc.stdout
-            verdict = proc.returncode == 0 and PASS_MARK.search(out) and not ERROR_MARK.search(out)
-            note = "exit %d" % proc.returncode
-        except subprocess.TimeoutExpired as exc:
-            out = exc.stdout.decode(errors="replace") if exc.stdout else ""
-            verdict, note = False, "wall-clock time-out"
+    start = time.monotonic()
     with open(log, "w") as handle:
-        handle.write(" ".join(cmd) + "\n" + out)
-    return suite + "/" + name, bool(verdict), note, time.time() - start, log
+        handle.write(" ".join(cmd) + "\n")
+    if not os.path.exists(binary):
+        return suite + "/" + name, False, "binary missing", 0.0, 0.0, log
+
+    # The child is reaped with wait4 so that its own CPU time is known, also after a time-out.
+    with open(log, "a") as handle:
+        proc = subprocess.Popen(cmd, stdout=handle, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+    timed_out = False
+    while True:
+        pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+        if pid:
+            break
+        if time.monotonic() - start > timeout:
+            os.killpg(proc.pid, signal.SIGKILL)
+            pid, status, usage = os.wait4(proc.pid, 0)
+            timed_out = True
+            break
+        time.sleep(0.2)
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+
+    with open(log, errors="replace") as handle:
+        out = handle.read()
+    if timed_out:
+        verdict, note = False, "wall-clock time-out"
+    else:
+        verdict = (proc.returncode == 0 and PASS_MARK.search(out)
+                   and not ERROR_MARK.search(out))
+        note = "exit %d" % proc.returncode
+    return suite + "/" + name, bool(verdict), note, time.monotonic() - start, cpu, log
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--suite", action="append")
@@ -78,6 +108,8 @@ def main():
     opts = parser.parse_args()
 
     known = known_failures("doc/known_issues.rst")
+    record_path = os.path.join(opts.build, "logs", "cpu_seconds.json")
+    record = read_record(record_path)
     jobs = []
     for suite, (listing, _) in SUITES.items():
         if opts.suite and suite not in opts.suite:
@@ -90,15 +122,30 @@ def main():
             if opts.only and not re.search(opts.only, suite + "/" + name):
                 continue
             jobs.append((suite, name, args))
+    if not jobs:
+        print("no tests found")
+        return 1
+
+    # Longest first, so that on few cores the last test to start is a short one
+    def expected_cost(job):
+        test_id = job[0] + "/" + job[1]
+        return (record.get(test_id, 0.0), SUITE_RANK.get(job[0], 0))
+
+    order = sorted(range(len(jobs)), key=lambda i: expected_cost(jobs[i]), reverse=True)
 
     passed = failed = expected = 0
     unexpected = []
+    cpu_by_suite = {}
+    started = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        futures = [pool.submit(run_one, opts.build, s, n, a, opts.seed,
-                               SUITE_TIMEOUT.get(s, opts.timeout))
-                   for s, n, a in jobs]
+        futures = [pool.submit(run_one, opts.build, jobs[i][0], jobs[i][1], jobs[i][2], opts.seed,
+                               SUITE_TIMEOUT.get(jobs[i][0], opts.timeout))
+                   for i in order]
         for future in concurrent.futures.as_completed(futures):
-            test_id, ok, note, secs, log = future.result()
+            test_id, ok, note, secs, cpu, log = future.result()
+            suite = test_id.split("/", 1)[0]
+            record[test_id] = round(cpu, 1)
+            cpu_by_suite[suite] = cpu_by_suite.get(suite, 0.0) + cpu
             if ok:
                 passed += 1
                 tag = "PASS" if test_id not in known else "PASS (listed as known failure)"
@@ -110,12 +157,16 @@ def main():
                 else:
                     unexpected.append(test_id)
                     tag = "FAIL"
-            print("%-8s %-45s %7.1f s  %s  %s" % (tag.split()[0], test_id, secs, note,
-                                               tag[4:].strip() or log), flush=True)
+            print("%-8s %-45s %7.1f s %8.1f cpu-s  %s  %s" % (
+                tag.split()[0], test_id, secs, cpu, note, tag[4:].strip() or log), flush=True)
 
-    if not jobs:
-        print("no tests found")
-        return 1
+    os.makedirs(os.path.dirname(record_path), exist_ok=True)
+    with open(record_path, "w") as handle:
+        json.dump(record, handle, indent=1, sort_keys=True)
+
+    for suite in sorted(cpu_by_suite):
+        print("cpu-s %-10s %9.1f" % (suite, cpu_by_suite[suite]))
+    print("wall-clock %.1f s on %d jobs" % (time.monotonic() - started, opts.jobs))
     print("%d known failures, %d unexpected failures" % (expected, len(unexpected)))
     for test_id in sorted(unexpected):
         print("unexpected failure: " + test_id)

@@ -137,9 +137,9 @@ typedef struct {
   poll_t polls[MAX_POLLS];
   int poll_n;
   int poll_checked;
-} node_t;
+} link_node_t;
 
-static node_t nodes[NODES];
+static link_node_t nodes[NODES];
 static int peer_node[NODES][PORTS];
 static int peer_port[NODES][PORTS];
 static long long link_cycles[NODES][PORTS];
@@ -181,7 +181,7 @@ static void fail(const char *format, ...) {
 
 // TIME
 static double timer_at(int n, long long cycle) {
-  node_t *node = &nodes[n];
+  link_node_t *node = &nodes[n];
   uint64_t value;
   if (cycle < node->seg_cycle) cycle = node->seg_cycle;
   value = node->seg_base + (uint64_t)(cycle - node->seg_cycle) * node->period;
@@ -205,7 +205,7 @@ static void put_be(unsigned char *p, uint64_t value, int len) {
 
 // MODEL LISTENER
 static void listen_model(const fsy_event *event, void *context) {
-  node_t *node = &nodes[event->node];
+  link_node_t *node = &nodes[event->node];
   (void)context;
   switch (event->kind) {
     case FSY_EV_TX:
@@ -338,7 +338,7 @@ void flk_rule(int action, int src, int dst_mask, int type, long long from, long 
 
 // RESET AND REGISTERS
 void flk_reset(int n, long long cycle, int asserted) {
-  node_t *node = &nodes[n];
+  link_node_t *node = &nodes[n];
   int p;
   now_cycle = cycle;
   if (asserted) {
@@ -376,7 +376,7 @@ void flk_reset(int n, long long cycle, int asserted) {
 }
 
 void flk_apb_write(int n, int addr, int data, long long cycle) {
-  node_t *node = &nodes[n];
+  link_node_t *node = &nodes[n];
   uint32_t value = (uint32_t)data;
   double t = timer_at(n, cycle);
   now_cycle = cycle;
@@ -415,7 +415,7 @@ void flk_apb_write(int n, int addr, int data, long long cycle) {
 
 // EGRESS CAPTURE AND CHECK OF ENGINE PCFS
 static void check_sent(int n, int p, const capture_t *frame) {
-  node_t *node = &nodes[n];
+  link_node_t *node = &nodes[n];
   const unsigned char *b = frame->byte;
   seen_t *s;
   double tc, start = timer_at(n, frame->start);
@@ -521,7 +521,7 @@ void flk_tx(int n, int p, long long cycle, long long data, int keep, int last) {
 
 // Made-up PCF as if node n sent it on port p at this cycle, TC = static delay.
 void flk_forge(int n, int p, int type, int cycle_no, int memb, long long ctime, long long cycle) {
-  node_t *node = &nodes[n];
+  link_node_t *node = &nodes[n];
   capture_t frame;
   memset(&frame, 0, sizeof frame);
   put_be(frame.byte, node->marker, 4);
@@ -544,7 +544,7 @@ void flk_forge(int n, int p, int type, int cycle_no, int memb, long long ctime, 
 
 // INGRESS DELIVERY
 static int lookup_kind(int m, int q, const unsigned char *b, int *sm_bit) {
-  node_t *node = &nodes[m];
+  link_node_t *node = &nodes[m];
   int vl = (int)get_be(b + 4, 2), i;
   if (get_be(b, 4) != node->marker) return 0;
   for (i = 0; i < 16; i++) {
@@ -649,14 +649,14 @@ long long flk_rx_next_due(void) {
 }
 
 // MODEL COMPARISON
-static int model_state_at(node_t *node, double t) {
+static int model_state_at(link_node_t *node, double t) {
   int i, state = FSY_DISABLED;
   for (i = 0; i < node->history_n; i++)
     if (node->history[i].t <= t) state = node->history[i].to;
   return state;
 }
 
-static int state_fits(node_t *node, double t, int state) {
+static int state_fits(link_node_t *node, double t, int state) {
   int i;
   if (model_state_at(node, t) == state) return 1;
   for (i = 0; i < node->history_n; i++) {
@@ -667,7 +667,7 @@ static int state_fits(node_t *node, double t, int state) {
 }
 
 static void match_sent(int n) {
-  node_t *node = &nodes[n];
+  link_node_t *node = &nodes[n];
   double model_now = fsy_now(n);
   int i, j;
   for (i = 0; i < node->seen_n;) {
@@ -713,7 +713,7 @@ static void match_sent(int n) {
 }
 
 static void check_polls(int n) {
-  node_t *node = &nodes[n];
+  link_node_t *node = &nodes[n];
   double model_now = fsy_now(n);
   while (node->poll_checked < node->poll_n && node->polls[node->poll_checked].t + POLL_LAG < model_now) {
     poll_t *p = &node->polls[node->poll_checked++];
@@ -760,7 +760,7 @@ static void check_polls(int n) {
 }
 
 void flk_poll(int n, long long cycle, int status, int last_corr, int counts) {
-  node_t *node = &nodes[n];
+  link_node_t *node = &nodes[n];
   now_cycle = cycle;
   if (node->in_reset) return;
   if (node->poll_n == MAX_POLLS) {
@@ -849,7 +849,7 @@ int flk_check(long long cycle, const long long *sample_time, const int *sample_v
 
 // END OF TEST
 void flk_final_node(int n, int clique_count, int loss_count, int drop_port, int reason, int count) {
-  node_t *node = &nodes[n];
+  link_node_t *node = &nodes[n];
   (void)loss_count;
   if (reason < 0) {
     if (clique_count != fsy_clique_count(n))
@@ -864,7 +864,7 @@ void flk_final_node(int n, int clique_count, int loss_count, int drop_port, int 
 }
 
 int flk_state_seen(int n, int state, int dut) {
-  node_t *node = &nodes[n];
+  link_node_t *node = &nodes[n];
   int i;
   if (dut) {
     for (i = 0; i < node->poll_n; i++)
