@@ -256,6 +256,23 @@ port's SCHED_COUNT register. Entry {c, o, s} is an instant at cycle time
 cannot start within that window is dropped (TT_LATE). An empty slot leaves
 the instant idle. Instants are served only while the clock is synchronized.
 
+Each port walks its schedule in time order. The walk restarts from entry 0
+when the clock becomes synchronized (up to five cycles late), when the
+active bank differs from the bank walked, and at a cluster-cycle boundary
+unless the first entry of the new cluster cycle is already held. An instant
+still in service at the boundary is finished first. After a restart on
+synchronization or a bank change, entries whose instants lie before the
+restart are skipped and their slots are left as they are, as for instants
+that pass while the clock is not synchronized. Any other instant that has
+passed when the walk reaches it is served late: its frame starts if the
+instant is less than TT_START_WIN cycles old and is dropped (TT_LATE) with
+its cells returned otherwise. A frame left in a slot whose instant was
+skipped is dropped (TT_LATE) at the slot's next instant if that instant has
+passed, and is never sent outside its window. Until the walk holds an
+instant that has not passed, or finds none left, no PCF, RC or BE frame
+starts. The walk takes about four cycles per entry, so a full bank takes up
+to about 2,048 cycles.
+
 A TT frame enters the slot its VL names on each of its destination ports. A
 frame for an occupied slot is dropped (TT_OVERRUN). A frame still in its
 slot at the end of the cluster cycle after the one in which it entered is
@@ -278,14 +295,20 @@ instant:
 
 where the next instant is the next schedule entry of the port in time,
 occupied or not, and G covers the start latency and the age of the values
-the decision uses: 7 x ceil(PERIOD in ns) + 1 ns, 22 ns at 425 MHz. A frame whose wire time spans the correction point (below)
-must also leave Π more. A frame that does not fit waits, and a frame further
+the decision uses: 7 x ceil(PERIOD in ns) + 1 ns, 22 ns at 425 MHz. An engine step can land from the correction point (below) to
+320 ns after it, so a frame must also leave Π more when
+``now <= correction point + 320 ns`` and
+``now + G + (L + 27) x byte_time >= correction point``, with the correction
+point of the current integration cycle, or of the next one for a frame that
+ends in it. The test is on ``now`` rather than on the frame's start, because
+a step that lands between the decision and the start still moves the next
+instant closer. It applies at every role but standalone, the CM included. A frame that does not fit waits, and a frame further
 down the order that fits may go first. While no instant is scheduled the
 check always passes.
 
 Schedules must keep every instant out of the interval from the correction
-point to the correction point plus Π, because a forward clock step of up to
-Π may happen there.
+point to the correction point plus Π plus 320 ns, because a forward clock
+step of up to Π may land there.
 
 The guard band allows only for the engine's own corrections. In the
 standalone role, and in any state without a correction point, no Π is
@@ -327,14 +350,37 @@ CYCLE_LEN. The wrap of the cycle number to 0 is the cluster-cycle boundary.
 ``o_sync_time`` is cluster time plus the whole ns of the cycle time. It is
 registered twice on the way out, so it shows the synchronized time of two
 cycles earlier, and in the first six cycles after reset it reads zero.
-``o_sync_valid`` is high while the protocol is in SYNC or STABLE, or while
-the role is standalone and ENGINE_EN is set.
+``o_sync_valid`` is high while the protocol is in SYNC or STABLE and the
+clock has taken the load of its integration or alignment, or while the role
+is standalone and ENGINE_EN is set. It rises no earlier than the first
+``o_sync_time`` that shows the integrated clock, and falls when the protocol
+leaves SYNC and STABLE.
 
 A clock step adds a signed amount to the cycle time and carries across the
 cycle boundary in either direction, so a step of less than one integration
 cycle is always exact. Steps come from the engine's corrections and from the
-SW_STEP register. A step shows on ``o_sync_time`` four cycles after the
-write of SW_STEP is accepted.
+SW_STEP register. A SW_STEP lands in the clock two cycles after its write is
+accepted and shows on ``o_sync_time`` two cycles later. An engine correction
+or integration lands up to 320 ns after its decision at an SM or SC, and up
+to 64 ns after it at a CM. Until a step has landed, ``o_sync_time`` may show
+the clock with or without it.
+
+A correction is TS minus the cycle time at which the best point was placed
+when it was released, so a SW_STEP that lands between that placement and the
+correction is kept, and a SW_STEP and a correction that land in the same
+cycle move the clock by their sum. A SW_STEP that lands before a load
+(integration or alignment) is replaced by the load, which sets an absolute
+time.
+
+A testbench that samples ``o_sync_time`` at a rising edge sees the value
+registered at the edge before, which is the synchronized clock three cycles
+earlier, truncated to whole ns. Between steps, a model that uses the same
+PERIOD and RATE_TRIM advances by exactly the same amount each cycle, so drift
+and period quantization add no error. A model of the clock therefore agrees
+with ``o_sync_time`` to within one period (2.35 ns at 425 MHz, depending on
+whether the value includes the edge's increment), plus 1 ns of truncation,
+plus the drift of the oscillator over the three-cycle lag (below 0.002 ns):
+4 ns in all, once the lag is applied and outside the landing window of a step.
 
 Synchronization engine
 ----------------------
@@ -625,6 +671,24 @@ The counter of ingress port p and reason r is at 0x400 + 128 p + 4 r
 (r = 0 to 31, codes as in the fate table, unused codes read zero). Counters
 are 32 bits, saturate at all ones and are cleared by any write.
 
+The per-link counters (table window below) are kept in two RAM banks. The
+egress ports update one bank (TT_OVERRUN, TT_AGED, TT_LATE) and ingress and
+the synchronization engine the other. A read returns the sum of the two
+halves, saturated at all ones, and a write clears both. Each bank retires one
+update a cycle from a queue that takes every source's update in the cycle it
+happens, so no drop event is lost at any rate the core can produce:
+
+* every egress drop also puts the frame into its port's 16-entry release
+  queue, and the buffer manager takes at most one release a cycle from all
+  ports, so over any L cycles the egress ports make at most L + 8 x 16
+  updates, and the egress queue holds 136;
+* a drop that names a link comes from a frame of at least 60 bytes, so the
+  ingress side makes at most one update a cycle over all ports, and its queue
+  holds 70.
+
+An access to a per-link counter waits (``o_pready`` low) until no egress
+update is queued.
+
 Tables
 ~~~~~~
 
@@ -687,6 +751,10 @@ Software must keep these, and the behaviour is undefined otherwise:
 * TT instants keep out of ``[correction point, correction point + Π + 320 ns]`` and
   lie at least 64 cycles plus the frame's receive time after the slot's
   receive-window close;
+* CYCLE_LEN is at least 5 us, because the aging sweep at a cluster-cycle
+  boundary takes up to about 1,920 cycles when every slot of every port
+  ages at once (three cycles a slot per port, and one release a cycle for
+  all ports together);
 * every PCF VL has class RC and its own policer;
 * CA_TIMEOUT is shorter than LOSS_CYCLES x CYCLE_LEN, so a node that
   aligned alone loses sync only after every SM waiting on its round has

@@ -114,6 +114,13 @@ response carries the cell's link. A release names a frame's head cell. The
 buffer manager decrements the frame's reference count and, at zero, walks the
 chain back to the free list and returns the quota charges.
 
+Each port queues its releases in a RAM of 512 entries (128 words of four
+behind a three-entry output stage), and the buffer manager takes at most one
+release a cycle from all ports. Every queued release names the head cell of a
+different frame, and that frame keeps its cells until its release is taken,
+so at most 512 releases can wait and a port never finds its queue full. A
+burst of TT overruns therefore stalls nothing and loses no cell.
+
 Engine to egress
 ----------------
 
@@ -138,11 +145,15 @@ Clock commands
 --------------
 
 The protocol engine issues at most one command (step, rate, load) in any
-four consecutive cycles. A step or load issued in cycle k is exact as if
-applied in cycle k: the clock compensates its own pipeline, and its outputs
-show the result no later than cycle k + 4. A load sets the cycle number,
-the cluster time and the cycle time that the clock would have shown in
-cycle k. A step adds to the cycle time with carry into the cycle number and
+four consecutive cycles, and none in the cycle after a load is issued. A
+step or load that reaches the clock in cycle k is exact as if applied in
+cycle k: the clock compensates its own pipeline, and its outputs show the
+result no later than cycle k + 4. A load sets the cycle number, the cluster
+time and the cycle time that the clock would have shown in cycle k. The
+protocol engine registers the load's cycle time, computed from the
+free-running timer of the cycle before plus one PERIOD, so the loaded cycle
+time may be one 2^-16 ns unit low, because the timer is truncated to that
+resolution before the add. A step adds to the cycle time with carry into the cycle number and
 cluster time in either direction. A rate command sets the trim used from
 the next cycle on. A software step from the register block is handled like
 a protocol step; if both come in one cycle the clock applies both.

@@ -442,6 +442,35 @@ module fl_clock
 
   assign sync_low_sum = {1'b0, cluster_low_d1_r} + {1'b0, int_d2_r};
 
+  // VALID AFTER LOAD
+  // The protocol reports SYNC before its load has reached the outputs, so the
+  // valid flag also waits for a load to pass the output registers. The delay
+  // is two cycles longer than the load's path to o_sync_time.
+  localparam int LOAD_SHOW_LAT = 8;
+
+  logic [LOAD_SHOW_LAT-1:0] load_shown_r;
+  logic                     loaded_r;
+  logic                     synced_d_r;
+  logic                     standalone;
+
+  assign standalone = i_cfg.role == ROLE_STANDALONE;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_shown_r <= '0;
+      loaded_r     <= 1'b0;
+      synced_d_r   <= 1'b0;
+    end else begin
+      load_shown_r <= {load_shown_r[LOAD_SHOW_LAT-2:0], i_load_valid};
+      synced_d_r   <= i_synced;
+      if (load_shown_r[LOAD_SHOW_LAT-1]) begin
+        loaded_r <= 1'b1;
+      end else if (synced_d_r && !i_synced) begin
+        loaded_r <= 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sync_low_r       <= '0;
@@ -456,7 +485,7 @@ module fl_clock
       sync_high_r      <= cluster_high_r;
       sync_time_low_r  <= sync_low_r;
       sync_time_high_r <= sync_high_r + 32'(sync_carry_r);
-      sync_valid_r     <= i_synced && (i_cfg.role != ROLE_STANDALONE || i_cfg.engine_en);
+      sync_valid_r     <= i_synced && (standalone ? i_cfg.engine_en : loaded_r);
     end
   end
 

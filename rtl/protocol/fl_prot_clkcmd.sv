@@ -5,7 +5,7 @@ module fl_prot_clkcmd
 (
     input logic i_clk,
     input logic i_rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */  // shared configuration bundle, only the rate fields are read here
+    /* verilator lint_off UNUSEDSIGNAL */  // shared bundle, only rate fields and PERIOD read
     input fl_cfg_t i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [CTIME_W-1:0] i_free_low,  // free-running time, low bits
@@ -24,6 +24,8 @@ module fl_prot_clkcmd
 );
 
   localparam int GAP = 3;
+  localparam int GAP_W = 3;
+  localparam int PERIOD_SHIFT = PERIOD_FRAC_W - FRAC_W;
   localparam int CLAMP_W = 34;
   localparam int SUM_W = CLAMP_W + 1;
   localparam int HALF = CTIME_W / 2;
@@ -74,9 +76,10 @@ module fl_prot_clkcmd
   logic                        step_pend_r;
   fl_toff_t                    step_r;
   logic                        rate_pend_r;
-  logic          [        1:0] gap_r;
+  logic          [  GAP_W-1:0] gap_r;
   logic          [        2:0] settle_r;
   logic          [CTIME_W-1:0] load_base_r;
+  logic                        load_add_r;  // load sum is being registered
   logic                        issue_load;
   logic                        issue_step;
   logic                        issue_rate;
@@ -93,6 +96,7 @@ module fl_prot_clkcmd
       rate_calc_r  <= '0;
       gap_r        <= '0;
       settle_r     <= '0;
+      load_add_r   <= 1'b0;
       o_load_valid <= 1'b0;
       o_step_valid <= 1'b0;
       o_rate_valid <= 1'b0;
@@ -121,17 +125,23 @@ module fl_prot_clkcmd
         end
       end
 
-      o_load_valid <= issue_load && !i_load_req;
+      load_add_r   <= issue_load && !i_load_req;
+      o_load_valid <= load_add_r;
       o_step_valid <= issue_step && !i_load_req;
       o_rate_valid <= issue_rate && !i_load_req;
 
-      if ((issue_load || issue_step || issue_rate) && !i_load_req) begin
-        gap_r <= 2'(GAP);
+      // A load leaves one cycle later than it is issued, so it waits one more.
+      if (issue_load && !i_load_req) begin
+        gap_r <= GAP_W'(GAP + 1);
+      end else if ((issue_step || issue_rate) && !i_load_req) begin
+        gap_r <= GAP_W'(GAP);
       end else if (gap_r != '0) begin
         gap_r <= gap_r - 1'b1;
       end
 
-      if ((issue_load || issue_step) && !i_load_req) begin
+      if (issue_load && !i_load_req) begin
+        settle_r <= 3'(SETTLE_CYCLES + 2);
+      end else if (issue_step && !i_load_req) begin
         settle_r <= 3'(SETTLE_CYCLES + 1);
       end else if (settle_r != '0) begin
         settle_r <= settle_r - 1'b1;
@@ -146,6 +156,23 @@ module fl_prot_clkcmd
       trim_r <= o_rate;
     end
   end
+
+  // LOAD VALUE
+  // The cycle time is TS + (free-running time - tp) in the cycle the load reaches
+  // the clock. The sum is registered a cycle ahead, so PERIOD is folded into the
+  // base. Both are truncated to 2^-16 ns apart, so a load may read one unit low.
+  logic [31-PERIOD_SHIFT:0] period_r;  // PERIOD in 2^-16 ns
+  logic [           HALF:0] low_sum;
+  logic [         HALF-1:0] high_sum0;
+  logic [         HALF-1:0] high_sum1;
+
+  always_ff @(posedge i_clk) begin
+    period_r <= i_cfg.period[31:PERIOD_SHIFT];
+  end
+
+  assign low_sum   = {1'b0, load_base_r[HALF-1:0]} + {1'b0, i_free_low[HALF-1:0]};
+  assign high_sum0 = load_base_r[CTIME_W-1:HALF] + i_free_low[CTIME_W-1:HALF];
+  assign high_sum1 = load_base_r[CTIME_W-1:HALF] + i_free_low[CTIME_W-1:HALF] + 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (i_load_req) begin
@@ -163,22 +190,12 @@ module fl_prot_clkcmd
     if (issue_load) begin
       o_load.cycle        <= load_r.cycle;
       o_load.cluster_time <= load_r.cluster_time;
-      load_base_r         <= load_r.load_base;
+      load_base_r         <= load_r.load_base + CTIME_W'(period_r);
+    end
+    if (load_add_r) begin
+      o_load.ctime <= {low_sum[HALF] ? high_sum1 : high_sum0, low_sum[HALF-1:0]};
     end
   end
-
-  // LOAD VALUE
-  // The cycle time is TS + (free-running time - tp) in the cycle of the command,
-  // so the free-running time of that very cycle is added here, with a carry-select
-  // split to keep the chain at 24 bits.
-  logic [  HALF:0] low_sum;
-  logic [HALF-1:0] high_sum0;
-  logic [HALF-1:0] high_sum1;
-
-  assign low_sum = {1'b0, load_base_r[HALF-1:0]} + {1'b0, i_free_low[HALF-1:0]};
-  assign high_sum0 = load_base_r[CTIME_W-1:HALF] + i_free_low[CTIME_W-1:HALF];
-  assign high_sum1 = load_base_r[CTIME_W-1:HALF] + i_free_low[CTIME_W-1:HALF] + 1'b1;
-  assign o_load.ctime = {low_sum[HALF] ? high_sum1 : high_sum0, low_sum[HALF-1:0]};
 
   assign o_busy = load_pend_r || step_pend_r || o_load_valid || o_step_valid || (settle_r != '0);
 

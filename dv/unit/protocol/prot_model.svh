@@ -272,7 +272,9 @@ class prot_model;
     c.cluster = cluster;
     c.tp      = tp;
     c.value   = 0;
-    c.tol     = 0;
+    // The free-running time and PERIOD are truncated to 2^-16 ns before they
+    // are added, so the loaded cycle time may be one unit low.
+    c.tol     = 1;
     c.due     = now;
     exp_cmd.push_back(c);
     set_state(M_SYNC);
@@ -424,6 +426,7 @@ class prot_model;
         step    = ts - best_ctime;
         c.kind  = 1;
         c.due   = now;
+        c.tp    = marker_time;
         c.value = step;
         // Both time bases are truncated to 2^-16 ns, so their difference moves
         // by one unit from cycle to cycle; a trim adds its drift over the release lag.

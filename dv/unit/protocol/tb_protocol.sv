@@ -560,6 +560,7 @@ module tb_protocol;
   // MONITORS
   int     load_count;
   int     step_count;
+  longint step_latency;
   int     rate_count;
   int     clique_seen;
   int     loss_seen;
@@ -628,7 +629,8 @@ module tb_protocol;
         fail($sformatf("load issued, model expected command kind %0d", c.kind));
       end
       want = (model.ts + (now - c.tp)) & 64'hFFFF_FFFF_FFFF;
-      if ((longint'(load.ctime) != want) || (int'(load.cycle) != c.cycle)
+      if ((longint'(load.ctime) > want) || (longint'(load.ctime) < want - c.tol)
+          || (int'(load.cycle) != c.cycle)
           || (longint'(load.cluster_time) != c.cluster)) begin
         fail($sformatf(
              "load: DUT cycle %0d ctime %0d cluster %0d, model %0d %0d %0d",
@@ -660,6 +662,12 @@ module tb_protocol;
       check_eval(1'b0, 1'b0, 1'b1);
       last_step_seen = got;
       step_count++;
+      if (now - c.tp > ((cfg.role == ROLE_CM) ? 64 : 320) * FX) begin
+        fail($sformatf("step %0d ns after the correction point", (now - c.tp) / FX));
+      end
+      if (now - c.tp > step_latency) begin
+        step_latency = now - c.tp;
+      end
     end else begin
       longint want;
       if (c.kind != 2) begin
@@ -1858,6 +1866,10 @@ module tb_protocol;
       default:             fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();
+    if (step_count != 0) begin
+      $display("step latency after the correction point: %0d ns at most",
+               (step_latency + FX - 1) / FX);
+    end
     $display("TEST PASS");
     $finish;
   end
