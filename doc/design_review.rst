@@ -5,10 +5,8 @@ The architecture was reviewed before design work by reviewers who had no part
 in it. They worked concrete cases through the plan and reported only faults
 they could show. A second reading of the plan against the requirements added
 the cases marked S. Each row gives the failing case, its severity, the fix
-and the test or run that covers it. A covering test that does not exist yet
-or does not pass is listed in the known-issues list. The cluster tests have
-not yet run to completion, so the rows that name only cluster tests are not
-yet shown by a run.
+and the test or run that covers it. A covering test that fails is listed in
+the known-issues list.
 
 Plan review
 -----------
@@ -93,10 +91,10 @@ Plan review
      - A BE frame that ends 5 ns before an instant 100 ns after the
        correction point is still on the wire after a +175 ns step.
      - major
-     - Corrections are steps at the correction point. A frame that spans it
-       adds Π to its guard band, and schedules keep instants out of the Π
-       after it.
-     - ``top/flood``
+     - Corrections are steps at the correction point and land within 320 ns
+       of it. A frame whose wire time meets that span adds Π to its guard
+       band, and schedules keep instants out of the Π plus 320 ns after it.
+     - ``top/guard_correction``, ``top/flood``
    * - R10
      - At a TT window's end eight ports start frames at once and every first
        word sits in bank 0, so the last reader starts 17 cycles late.
@@ -165,7 +163,9 @@ Second reading
      - major
      - A cycle whose best point has fewer than INT_THRESHOLD members counts
        towards sync loss, at every role.
-     - ``protocol/sync_loss``, ``cluster/remnant``
+     - ``protocol/sync_loss``, ``protocol/weak_loss_sm``,
+       ``protocol/weak_loss_sc``, ``protocol/weak_loss_cm``,
+       ``cluster/remnant``
    * - S3
      - Nodes that leave reset at different times send CAs with different
        cycle numbers and cluster times, so the CAs never compress together.
@@ -179,7 +179,8 @@ Second reading
      - major
      - A CM in COLD_START also compresses INs and integrates on its own
        compressed IN.
-     - ``protocol/cm_coldstart``, ``cluster/cm_rejoin``
+     - ``protocol/cm_coldstart``, ``protocol/cm_coldstart_in``,
+       ``cluster/cm_rejoin``
    * - S5
      - A 48-bit policer TAT wraps after an idle VL has been silent for 3 s,
        and its next conforming frame is dropped.

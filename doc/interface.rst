@@ -262,13 +262,17 @@ active bank differs from the bank walked, and at a cluster-cycle boundary
 unless the first entry of the new cluster cycle is already held. An instant
 still in service at the boundary is finished first. After a restart on
 synchronization or a bank change, entries whose instants lie before the
-restart are skipped and their slots are left as they are, as for instants
-that pass while the clock is not synchronized. Any other instant that has
-passed when the walk reaches it is served late: its frame starts if the
-instant is less than TT_START_WIN cycles old and is dropped (TT_LATE) with
-its cells returned otherwise. A frame left in a slot whose instant was
-skipped is dropped (TT_LATE) at the slot's next instant if that instant has
-passed, and is never sent outside its window. Until the walk holds an
+restart are skipped. A frame in the slot of a skipped entry that was
+already in its slot at that instant (it entered in an earlier cluster cycle,
+or an earlier instant of the slot passed while the clock was not
+synchronized) is dropped (TT_LATE) with its cells returned, and a frame left
+in its slot by an instant that passed while the clock was not synchronized
+is dropped (TT_LATE) at the slot's next instant, so it never starts outside
+its window. A frame that entered after the skipped instant, in the same
+cluster cycle, stays for the slot's instant in the next cluster cycle. Any
+other instant that has passed when the walk reaches it is served late: its
+frame starts if the instant is less than TT_START_WIN cycles old and is
+dropped (TT_LATE) with its cells returned otherwise. Until the walk holds an
 instant that has not passed, or finds none left, no PCF, RC or BE frame
 starts. The walk takes about four cycles per entry, so a full bank takes up
 to about 2,048 cycles.

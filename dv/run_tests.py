@@ -9,8 +9,9 @@ import subprocess
 import sys
 import time
 
-# Wall-clock limit per test in seconds; a test that reaches it has failed.
-SUITE_TIMEOUT = {"cluster": 1500}
+# Wall-clock limit per test in seconds; a test that reaches it has failed. Cluster tests end
+# on their own cycle watchdogs, about 1,400 CPU-seconds at most, well inside their limit.
+SUITE_TIMEOUT = {"cluster": 3600}
 
 SUITES = {
     "bufmgr": ("dv/unit/bufmgr/tests.txt", "unit/bufmgr/Vtb_bufmgr"),

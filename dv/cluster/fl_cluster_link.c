@@ -29,7 +29,8 @@ extern "C" {
 // pipeline to the cycle, so a few cycles of slack are allowed.
 #define TOL_REF 24.0    // dispatch point of a PCF, ns
 #define TOL_STEP 16.0   // correction step, ns
-#define TOL_TIME 24.0   // o_sync_time against the model, ns
+#define TOL_TIME 4.0    // o_sync_time against the model: one period, truncation and drift, ns
+#define CP_LEAD 24.0    // the core may reach its correction point this much before the model, ns
 #define SAMPLE_LAG 3    // cycles from the clock to the o_sync_time sampled here
 #define MATCH_LAG 3000.0
 #define READY_AFTER 4400  // init sweep of 4,096 cycles and some margin
@@ -806,8 +807,7 @@ int flk_check(long long cycle, const long long *sample_time, const int *sample_v
     t = fsy_now(n);
     if (state != FSY_SYNC && state != FSY_STABLE) continue;
 
-    // The core may reach its correction point this much before the model.
-    if (fsy_next_correction(n) - t <= TOL_TIME) continue;
+    if (fsy_next_correction(n) - t <= CP_LEAD) continue;
 
     lag = SAMPLE_LAG * nodes[n].period / TWO28;
     error = (double)(sample_time[n] - fsy_sync_time_before(n, lag));

@@ -13,6 +13,8 @@ import time
 TABLE = "dv/mutants/mutants.tsv"
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status"]
 UNIT_BENCHES = ("bufmgr", "compress", "protocol")
+# Other units a unit bench instantiates
+BENCH_EXTRA_LISTS = {"protocol": ["rtl/clock/clock.f"]}
 TEST_LISTS = {
     "bufmgr": "dv/unit/bufmgr/tests.txt",
     "compress": "dv/unit/compress/tests.txt",
@@ -95,6 +97,7 @@ def build_command(suite, work, build_jobs):
         # The unit alone builds in a fraction of the time of the whole design.
         sources = (["rtl/fl_pkg.sv"] + sorted(glob.glob(os.path.join(work, "rtl/common/*.sv")))
                    + ["-f", "rtl/%s/%s.f" % (suite, suite)]
+                   + [arg for extra in BENCH_EXTRA_LISTS.get(suite, []) for arg in ("-f", extra)]
                    + sorted(glob.glob(os.path.join(work, "dv/unit/%s/*.sv" % suite)))
                    + sorted(glob.glob(os.path.join(work, "dv/unit/%s/*.c" % suite)))
                    + sorted(glob.glob(os.path.join(work, "dv/unit/%s/*.cpp" % suite))))

@@ -129,6 +129,9 @@ module fl_egr_tt
   logic     [        WT_W-1:0] rd_wt;
   logic     [      SLOT_W-1:0] sweep_slot_r;
   logic     [      SLOT_W-1:0] held_slot_r;
+  logic                        held_occupied;
+  logic     [   NUM_SLOTS-1:0] missed_r;  // frame present at an instant that passed unserved
+  logic                        held_missed;
 
   assign o_overrun = i_enq_valid && slot_valid_r[i_enq_slot];
   assign enq_take = i_enq_valid && !slot_valid_r[i_enq_slot];
@@ -191,6 +194,9 @@ module fl_egr_tt
   logic                    reached_r;
   logic  [     LATE_W-1:0] late_r;
   logic                    inst_pend;
+  logic                    skip_hold;
+  logic                    skip_drop;
+  logic                    skip_keep;
   logic                    resolve;
   logic                    issue_en;
   logic  [SCHED_CNT_W-1:0] issue_n;
@@ -233,7 +239,7 @@ module fl_egr_tt
           ptr_nxt       = '0;
           walk_bank_nxt = held_bank_r;
           catchup_nxt   = 1'b0;
-        end else if (inst_pend && !resolve) begin
+        end else if ((inst_pend || skip_hold) && !resolve) begin
           owed_nxt = 1'b1;
         end else begin
           restart          = 1'b1;
@@ -241,19 +247,19 @@ module fl_egr_tt
           restart_boundary = 1'b1;
         end
       end else if (owed_r) begin
-        if (!inst_pend || resolve) begin
+        if (!(inst_pend || skip_hold) || resolve) begin
           restart          = 1'b1;
           restart_bank     = owed_bank_r;
           restart_boundary = 1'b1;
           owed_nxt         = 1'b0;
         end
-      end else if (!init_r || (synced && !synced_r) || (bank_moved && !inst_pend)) begin
+      end else if (!init_r || (synced && !synced_r) || (bank_moved && !inst_pend && !skip_hold)) begin
         restart = 1'b1;
       end
 
       // After a boundary every instant of the new cluster cycle is served, late or not. After any
-      // other restart the entries before the restart are skipped, as instants are idle while the
-      // walk has no valid position.
+      // other restart the entries before the restart are skipped. A skipped entry whose slot holds
+      // a frame waits until the stage has read the frame, which is then dropped or left.
       if (restart) begin
         ptr_nxt       = '0;
         walk_bank_nxt = restart_bank;
@@ -284,7 +290,7 @@ module fl_egr_tt
                 issue_n  = ptr_r;
               end
             end else if (!held_new_r) begin
-              if ((before_skip_r && catchup_r) || resolve) begin
+              if ((before_skip_r && catchup_r && !held_occupied) || resolve) begin
                 ptr_nxt  = ptr_r + 1'b1;
                 issue_en = 1'b1;
                 issue_n  = ptr_r + 1'b1;
@@ -424,10 +430,10 @@ module fl_egr_tt
   logic     [  PORT_W-1:0] stage_in_port_r;
   logic     [VL_IDX_W-1:0] stage_vl_idx_r;
   logic     [    WT_W-1:0] stage_wt_r;
-  logic                    held_occupied;
   logic                    stage_has_desc;
 
   assign held_occupied  = slot_valid_r[held_slot_r];
+  assign held_missed    = missed_r[held_slot_r];
   assign stage_has_desc = (stage_r == ST_FETCH) || (stage_r == ST_READY);
 
   always_comb begin
@@ -496,9 +502,18 @@ module fl_egr_tt
   end
 
   assign o_stage_cell = rd_cell;
-  assign o_frame_len  = stage_len_r;
-  assign o_frame_pcf  = stage_pcf_r;
+  assign o_frame_len = stage_len_r;
+  assign o_frame_pcf = stage_pcf_r;
   assign o_frame_wt16 = stage_wt_r;
+
+  // SKIPPED ENTRIES
+  // A frame is dropped at a skipped entry only if it was already in its slot at that instant, that
+  // is, it missed an earlier instant or entered in an earlier cluster cycle. A frame that entered
+  // after the instant is left for the slot's instant in the next cluster cycle.
+  assign skip_hold = (walk_state_r == W_HOLD) && !held_wrap_r && !held_new_r && catchup_r
+                     && before_skip_r && held_occupied;
+  assign skip_drop = skip_hold && stage_has_desc && (held_missed || (stage_epoch_r != i_epoch));
+  assign skip_keep = skip_hold && stage_has_desc && !held_missed && (stage_epoch_r == i_epoch);
 
   // INSTANT SERVICE
   logic signed [WINDOW_W-1:0] window_count_r;
@@ -515,9 +530,11 @@ module fl_egr_tt
   assign expired = first ? (window_first <= 0) : (window_count_r <= 0);
   assign stage_aged = is_aged(i_epoch, stage_epoch_r);
   assign serve_idle = inst_pend && (!synced || !held_occupied);
-  assign serve_drop = inst_pend && synced && held_occupied && stage_has_desc && (stage_aged || expired);
-  assign o_start_req = inst_pend && synced && held_occupied && (stage_r == ST_READY) && !stage_aged && !expired;
-  assign resolve = serve_idle || i_start || inst_drop_ack;
+  assign serve_drop = (inst_pend && synced && held_occupied && stage_has_desc
+                       && (stage_aged || expired || held_missed)) || skip_drop;
+  assign o_start_req = inst_pend && synced && held_occupied && (stage_r == ST_READY) && !stage_aged
+                       && !expired && !held_missed;
+  assign resolve = serve_idle || i_start || inst_drop_ack || skip_keep;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -552,7 +569,8 @@ module fl_egr_tt
   assign sweep_aged = is_aged(i_epoch, sweep_epoch_r);
   assign sweep_live = (sweep_r == SW_DECIDE) && slot_valid_r[sweep_slot_r] && !sweep_touched_r;
   assign sweep_read = (sweep_r == SW_CHECK) && slot_valid_r[sweep_slot_r] && !slot_lookup;
-  assign sweep_drop = sweep_live && sweep_aged && !(inst_pend && (held_slot_r == sweep_slot_r));
+  assign sweep_drop = sweep_live && sweep_aged
+                      && !((inst_pend || skip_hold) && (held_slot_r == sweep_slot_r));
   assign sweep_touch = (enq_take && (i_enq_slot == sweep_slot_r))
                        || ((i_start || inst_drop_ack) && (held_slot_r == sweep_slot_r));
   assign sweep_next = ((sweep_r == SW_CHECK) && !slot_valid_r[sweep_slot_r])
@@ -615,6 +633,20 @@ module fl_egr_tt
   end
 
   // SLOT FLAGS
+  // A frame left by an idle instant is marked so that it is never sent at a later instant.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      missed_r <= '0;
+    end else begin
+      if (enq_take) begin
+        missed_r[i_enq_slot] <= 1'b0;
+      end
+      if (serve_idle && held_occupied) begin
+        missed_r[held_slot_r] <= 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_valid_r <= '0;
@@ -640,7 +672,7 @@ module fl_egr_tt
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  localparam int TT_CHECKS = 6;
+  localparam int TT_CHECKS = 7;
 
   logic [ WINDOW_W-1:0] since_instant_r;
   logic [TT_CHECKS-1:0] tt_fault;
@@ -662,6 +694,8 @@ module fl_egr_tt
     tt_fault[3] = (i_start || inst_drop_ack) && sweep_drop_ack && (held_slot_r == sweep_slot_r);
     tt_fault[4] = i_start && o_drop_valid && serve_drop;
     tt_fault[5] = restart && inst_pend && !resolve && synced && synced_r && held_occupied;
+    tt_fault[6] = skip_hold && !restart && !inst_drop_ack && !skip_keep
+                  && ((walk_state_nxt != W_HOLD) || (ptr_nxt != ptr_r));
   end
 
   function automatic string tt_fault_text(input logic [TT_CHECKS-1:0] fault);
@@ -671,6 +705,7 @@ module fl_egr_tt
     if (fault[3]) return "slot released twice";
     if (fault[4]) return "frame started and dropped together";
     if (fault[5]) return "walk restarted under a frame in service";
+    if (fault[6]) return "skipped entry passed with a frame in its slot";
     return "no check failed";
   endfunction
 
