@@ -69,8 +69,9 @@ Findings:
 * A mid-frame drop and the last release of another frame in the same cycle
   both started the single chain walker. Chains now wait in a walk queue.
   The buffer manager queues drops and releases for its walker, which its
-  random tests exercise. No directed test exists yet (listed in the known
-  issues).
+  random tests exercise. The directed test ``bufmgr/drop_release_same_cycle``
+  sweeps a mid-frame drop against another frame's last release at offsets
+  of -3 to +4 cycles.
 
 It runs in about 15 s and leaves out bank arbitration and data, quotas and
 more than one frame per egress port.

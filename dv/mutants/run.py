@@ -23,6 +23,7 @@ TEST_LISTS = {
 }
 MAX_WAIVED = 2
 KEPT_STATUS = ("waived:", "equivalent:")
+DROPPED_STATUS = ("line gone", "build error")
 PASS_MARK = re.compile(r"^TEST PASS\b", re.M)
 ERROR_MARK = re.compile(r"%Error|%Fatal|Assertion failed|TEST FAIL", re.M)
 VSIM_FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
@@ -180,8 +181,10 @@ def main():
     build_dir = os.path.abspath(opts.build)
     table = os.path.join(root, TABLE)
     head, rows = read_table(table)
+    # Rows whose line is gone or that no longer build have left the table.
     selected = [r for r in rows if (not opts.units or r["unit"] in opts.units)
-                and (not opts.only or r["id"] in opts.only.split(","))]
+                and (not opts.only or r["id"] in opts.only.split(","))
+                and not r["status"].startswith(DROPPED_STATUS)]
     waived = [r for r in rows if r["status"].startswith("waived:")]
     if len(waived) > MAX_WAIVED:
         print("%d rows are waived, at most %d are allowed" % (len(waived), MAX_WAIVED))
