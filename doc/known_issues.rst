@@ -51,9 +51,9 @@ Missed targets and features not yet built
      - ``make coverage`` (90 % of lines and branches, the test plan's cover
        points) is not built.
    * - mutants at the top level
-     - 19 of the 30 drawn mutants belong to units tested at the top level and
-       have not been run. Only the buffer manager and compression engine rows
-       run in CI.
+     - 18 of the 30 drawn mutants belong to units tested at the top level and
+       have not been run. The buffer manager, compression engine and protocol
+       rows run in CI.
    * - formal proofs in CI
      - ``make formal`` is not part of ``make ci``. The permanence queue is
        proved at 8 entries (k-induction, depth 3). At its real 32 entries

@@ -1,7 +1,7 @@
 # MUTATION TESTS
 # The mutants of a unit join MUTANT_CI_UNITS once its own tests pass.
-MUTANT_UNITS    ?= compress bufmgr
-MUTANT_CI_UNITS ?= compress bufmgr
+MUTANT_UNITS    ?= compress bufmgr protocol
+MUTANT_CI_UNITS ?= compress bufmgr protocol
 MUTANT_JOBS     ?= 2
 
 .PHONY: mutants mutants-ci mutants-draw

@@ -199,6 +199,8 @@ Each property also runs as concurrent SVA in Verilator (`make formal-sim`).
 
 ### Mutants (`make mutants`)
 
-30 one-line faults are drawn in `dv/mutants/mutants.tsv`. The 8 rows in the
-buffer manager and compression engine run in CI (`make mutants-ci`) and are
-killed. The 19 in units tested at the top level have not been run.
+30 one-line faults are drawn in `dv/mutants/mutants.tsv`. Two protocol rows
+whose lines changed were redrawn (`make mutants-draw`). The 12 rows in the
+buffer manager, compression engine and protocol unit run in CI
+(`make mutants-ci`) and are all killed. The 18 in units tested at the top
+level have not been run.
