@@ -344,11 +344,58 @@ module fl_buf_quota
 
   assign held_total = held_class_r[SLOT_TT] + held_class_r[SLOT_RC] + held_class_r[SLOT_BE];
 
+  // Own limits of the request in stage 2
+  count_t       own_class_held;
+  count_t       own_class_quota;
+  logic         own_port_counted;
+  count_t       own_port_held;
+  count_t       own_port_quota;
+  logic         own_reserve_barred;
+  logic   [3:0] own_limit;  // class, port, VL, pool
+
+  always_comb begin
+    own_port_counted   = 1'b1;
+    own_reserve_barred = 1'b1;
+    case (op2_req_r.cls)
+      CLASS_TT: begin
+        own_class_held     = held_class_r[SLOT_TT];
+        own_class_quota    = i_cfg.quota_tt;
+        own_port_counted   = 1'b0;
+        own_port_held      = '0;
+        own_port_quota     = '0;
+        own_reserve_barred = 1'b0;
+      end
+      CLASS_RC: begin
+        own_class_held  = held_class_r[SLOT_RC];
+        own_class_quota = i_cfg.quota_rc;
+        own_port_held   = held_rc_r[op2_port_r];
+        own_port_quota  = i_cfg.port_quota_rc[op2_port_r];
+      end
+      default: begin
+        own_class_held  = held_class_r[SLOT_BE];
+        own_class_quota = i_cfg.quota_be;
+        own_port_held   = held_be_r[op2_port_r];
+        own_port_quota  = i_cfg.port_quota_be[op2_port_r];
+      end
+    endcase
+  end
+
+  assign own_limit[0] = own_class_held >= own_class_quota;
+  assign own_limit[1] = own_port_counted && (own_port_held >= own_port_quota);
+  assign own_limit[2] = (op2_req_r.cell_quota != '0)
+                      && (vl_count >= count_t'(op2_req_r.cell_quota));
+  assign own_limit[3] = !i_free_valid || (i_free_count == '0)
+                      || (own_reserve_barred && (i_free_count <= i_cfg.tt_reserve));
+
   a_cells_conserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_init_done |-> (CNT_CELLS_W + 1)'(i_free_count) + (CNT_CELLS_W + 1)'(held_total)
                     == (CNT_CELLS_W + 1)'(NUM_CELLS))
   else $error("fl_buf_quota: free cells and held cells do not add up to %0d", NUM_CELLS);
+
+  a_refusal_own_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) is_alloc && !grant |-> own_limit != '0)
+  else $error("fl_buf_quota: port %0d refused below its own limits", op2_port_r);
 
   a_no_grant_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_init_done |-> o_alloc_ready == '0)
