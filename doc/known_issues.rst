@@ -128,6 +128,11 @@ Weaknesses
      - The TAT is 64-bit whole ns and cannot wrap in service. No test idles
        a VL for seconds, because the free-running timer cannot reach seconds
        in simulation.
+   * - quota isolation check
+     - The assertion that a refused allocation meets one of its own limits
+       recomputes the class, port and pool limits independently, but its
+       per-VL part compares the design's own VL count against the VL's
+       quota, so a fault that reads the wrong VL's count would pass it.
    * - clock load resolution
      - The clock load is registered, so its cycle time is computed from the
        free-running timer of the cycle before plus one PERIOD and may be one
