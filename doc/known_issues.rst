@@ -41,12 +41,11 @@ Missed targets and features not yet built
        about 85 minutes on 2 cores, inside the two-hour limit. The cluster
        suite's CPU per cycle rises by about 40 % on a heavily loaded
        machine.
-   * - whole design at 425 MHz
-     - Every unit meets 425 MHz at WC on its own in ``make synth-unit``.
-       ``make synth`` of the whole design on this landing's RTL had not
-       finished at the time of landing, so the whole design's figure is
-       still the previous landing's (-610 ps on the per-link drop path,
-       which is now registered). This is the second attempt.
+   * - hold before placement
+     - ``make synth`` of the whole design meets 425 MHz at WC (+566 ps), but
+       its hold check at BC with the ideal clock is -1.7 ps on a path into
+       an egress release-queue register file. Hold is repaired after clock
+       tree synthesis, which no layout has reached for egress.
    * - coverage target
      - ``make coverage`` (90 % of lines and branches, the test plan's cover
        points) is not built.

@@ -157,12 +157,14 @@ the previous landing's RTL of that unit, whose logic changed little since.
 | fl_ingress (one port) | earlier | 24,955 | 4 | 4,708 | +863 | `i_rst_n` to `o_rx_tready` |
 | fl_protocol | this landing | not recorded | 0 | not recorded | +52 | `i_pcf_valid[0]` to `o_pcf_ready[7]` |
 | fl_regs | this landing | 90,038 | 32 | 20,436 | +670 | `i_paddr` to `o_prdata` |
+| fl_tte (whole design) | this landing | 946,702 | 262 | 264,653 | +566 | `u_egress/u_sched` init flag to a schedule RAM row select |
 
-`make synth` of the whole design on this landing's RTL had not finished when
-this landing was made. The previous landing's whole-design run gave 893,622
-cells and -610 ps, on the per-link drop path that is now registered.
+The whole design meets 425 MHz at WC before placement (minimum period
+1,787 ps). The worst hold check at BC with the ideal clock is -1.7 ps, into
+the read address of an egress release-queue register file. The whole design
+kept its hierarchy and took about 80 minutes to synthesize.
 
-Every unit now meets 425 MHz at WC on its own. The two paths that failed in
+Every unit also meets 425 MHz at WC on its own. The two paths that failed in
 the previous landing are fixed in the RTL: the per-link drop counters
 register their issue decision before the counter RAMs (regs -12 ps and the
 whole design's -610 ps before), and the clock load between the protocol
