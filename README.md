@@ -162,7 +162,7 @@ the previous landing's RTL of that unit, whose logic changed little since.
 The whole design meets 425 MHz at WC before placement (minimum period
 1,787 ps). The worst hold check at BC with the ideal clock is -1.7 ps, into
 the read address of an egress release-queue register file. The whole design
-kept its hierarchy and took about 80 minutes to synthesize.
+kept its hierarchy and took about 75 minutes to synthesize.
 
 Every unit also meets 425 MHz at WC on its own. The two paths that failed in
 the previous landing are fixed in the RTL: the per-link drop counters
