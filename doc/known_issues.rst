@@ -34,13 +34,12 @@ Missed targets and features not yet built
    * - item
      - state
    * - CI time
-     - ``make ci`` has not been timed end to end on this landing. From the
-       measured parts (36 CPU-minutes of simulation builds, about 100
-       CPU-minutes for the cluster suite, a few minutes for the rest) it is
-       projected at about 35 minutes on 8 cores, against an aim of 30, and
-       about 85 minutes on 2 cores, inside the two-hour limit. The cluster
-       suite's CPU per cycle rises by about 40 % on a heavily loaded
-       machine.
+     - ``.ci/run`` took 33 minutes on 8 cores, against an aim of 30. On 2
+       cores it is projected at about 85 minutes from the measured parts
+       (36 CPU-minutes of simulation builds, about 100 CPU-minutes for the
+       cluster suite) but has not been run there. The cluster suite's CPU
+       per cycle rises by about 40 % on a heavily loaded machine. A
+       ``--threads`` build of the cluster has not been measured.
    * - hold before placement
      - ``make synth`` of the whole design meets 425 MHz at WC (+566 ps), but
        its hold check at BC with the ideal clock is -1.7 ps on a path into

@@ -132,9 +132,11 @@ about 12), `python3 dv/run_tests.py --suite cluster --jobs 6`:
 The same binary costs about 40 % more CPU per cycle at a load of 15 to 19
 than at 10, so figures depend on the machine's load. The previous landing ran
 about 1,215 cluster cycles per second. The simulation builds take about 36
-CPU-minutes (units, top and cluster). From these figures `make ci` is
-projected at about 35 minutes on 8 cores and about 85 minutes on 2 cores; a
-full `.ci/run` has not been timed on this landing.
+CPU-minutes (units, top and cluster). A full `.ci/run` in a fresh clone with
+an empty HOME took 1,993 s (33 minutes) on 8 cores and passed, with the test
+suites taking 1,118 s of it; that run predates the four protocol mutants,
+which add a few minutes. On 2 cores `make ci` is projected from the same
+parts at about 85 minutes; it has not been run there.
 
 
 ### Synthesis (`make synth`, ASAP7, slow corner WC, 425 MHz)
