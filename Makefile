@@ -56,12 +56,12 @@ $(UNIT_BINS): $(BUILD)/unit/%: $(RTL_SRC) $$(wildcard dv/unit/$$(*D)/*)
 unit: $(UNIT_BINS)
 
 # TOP-LEVEL AND CLUSTER TESTBENCHES
-TOP_SV     := $(sort $(wildcard dv/tb/*.sv))
+TOP_SV     := $(shell cat dv/tb/tb_top.f)
 MODEL_C    := $(wildcard dv/model/*.c)
-$(BUILD)/top/Vtb_top: $(RTL_SRC) $(TOP_SV) $(MODEL_C) $(wildcard dv/model/*.h dv/tb/*.c)
+$(BUILD)/top/Vtb_top: $(RTL_SRC) $(TOP_SV) dv/tb/tb_top.f $(MODEL_C) $(wildcard dv/model/*.h dv/tb/*.c)
 	mkdir -p $(@D)
 	$(VERILATOR) $(VSIM_FLAGS) --Mdir $(@D) --top-module tb_top -o Vtb_top \
-	  -f $(RTL_F) dv/tb/fl_tb_pkg.sv $(filter-out dv/tb/fl_tb_pkg.sv,$(TOP_SV)) \
+	  -f $(RTL_F) -f dv/tb/tb_top.f \
 	  $(MODEL_C) $(wildcard dv/tb/*.c)
 	$(VSIM_CXX)
 

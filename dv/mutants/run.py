@@ -105,8 +105,7 @@ def build_command(suite, work, build_jobs):
         sources = [os.path.relpath(s, work) if os.path.isabs(s) else s for s in sources]
         return ["verilator"] + flags + ["--top-module", "tb_" + suite, "-o", "Vtb_" + suite,
                                         "-Idv/unit/" + suite] + sources
-    top_sv = sorted(os.path.relpath(s, work) for s in glob.glob(os.path.join(work, "dv/tb/*.sv")))
-    top_sv = ["dv/tb/fl_tb_pkg.sv"] + [s for s in top_sv if s != "dv/tb/fl_tb_pkg.sv"]
+    top_sv = ["-f", "dv/tb/tb_top.f"]
     c_files = sorted(os.path.relpath(s, work) for s in
                      glob.glob(os.path.join(work, "dv/model/*.c"))
                      + glob.glob(os.path.join(work, "dv/tb/*.c")))

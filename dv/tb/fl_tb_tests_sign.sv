@@ -1,0 +1,18 @@
+package fl_tb_tests_sign_pkg;
+  import fl_tb_pkg::*;
+  import fl_tb_tests_pkg::*;
+  import fl_tb_tests_cover_pkg::*;
+
+  class fl_tests_sign extends fl_tests_cover;
+
+    function new(virtual fl_core_if core, virtual fl_apb_if apbif);
+      super.new(core, apbif);
+    endfunction
+
+    task automatic run(string test);
+      case (base_name(test))
+        default: super.run(test);
+      endcase
+    endtask
+  endclass
+endpackage
