@@ -679,19 +679,31 @@ The per-link counters (table window below) are kept in two RAM banks. The
 egress ports update one bank (TT_OVERRUN, TT_AGED, TT_LATE) and ingress and
 the synchronization engine the other. A read returns the sum of the two
 halves, saturated at all ones, and a write clears both. Each bank retires one
-update a cycle from a queue that takes every source's update in the cycle it
-happens, so no drop event is lost at any rate the core can produce:
+update a cycle from a queue, and no drop event is lost at any rate the core
+can produce:
 
-* every egress drop also puts the frame into its port's 16-entry release
-  queue, and the buffer manager takes at most one release a cycle from all
-  ports, so over any L cycles the egress ports make at most L + 8 x 16
-  updates, and the egress queue holds 136;
+* an egress drop travels with the frame's release and is counted when the
+  buffer manager takes that release. The buffer manager takes at most one
+  release a cycle from all ports, so the egress bank gets at most one update
+  a cycle. A register access uses the bank only when no egress update is
+  queued, so the egress queue holds 2;
 * a drop that names a link comes from a frame of at least 60 bytes, so the
   ingress side makes at most one update a cycle over all ports, and its queue
   holds 70.
 
+A count can trail its drop. A per-port counter shows a drop at ingress or in
+the synchronization engine to a read that starts 4 cycles later. A per-link
+update from that side can wait behind 69 others, so it shows to a read that
+starts 100 cycles after the drop. An egress drop is counted only when the
+buffer manager takes the frame's release, and it shows in both counters to a
+read that starts 8 cycles after that. Up to 4,096 releases can wait (512
+frames, each released by up to eight ports) and they are taken one a cycle,
+so an egress count can trail its drop by that many cycles, and by more while
+register accesses hold releases back.
+
 An access to a per-link counter waits (``o_pready`` low) until no egress
-update is queued.
+update is queued. While it waits, the egress ports offer no new release, so
+the wait is at most 13 cycles longer than an access with nothing queued.
 
 Tables
 ~~~~~~
@@ -758,7 +770,9 @@ Software must keep these, and the behaviour is undefined otherwise:
 * CYCLE_LEN is at least 5 us, because the aging sweep at a cluster-cycle
   boundary takes up to about 1,920 cycles when every slot of every port
   ages at once (three cycles a slot per port, and one release a cycle for
-  all ports together);
+  all ports together). A per-link counter access holds releases back for up
+  to 13 cycles, so software makes at most 15 such accesses in the first
+  2,125 cycles of a cluster cycle;
 * every PCF VL has class RC and its own policer;
 * CA_TIMEOUT is shorter than LOSS_CYCLES x CYCLE_LEN, so a node that
   aligned alone loses sync only after every SM waiting on its round has

@@ -9,20 +9,7 @@ and it is reported as a known failure. Every other test must pass.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - test
-     - reason
-   * - ``top/link_drop_burst``
-     - TT aging drops on all eight ports at one boundary, on top of ingress
-       drops at line rate, overflow the per-link drop counters' egress
-       queue (136 entries) and the assertion stops the run. The queue was
-       sized by a bound that relied on the egress release queues holding 16
-       releases each, and those now hold 512, so the aging sweep is no longer
-       held back and up to about 1,300 egress updates can wait. Per-link
-       counts would be lost at that rate. Frames are not affected.
+No test fails at present.
 
 Missed targets and features not yet built
 -----------------------------------------
@@ -108,15 +95,20 @@ Weaknesses
        specification promises no gap only at the 10 Gb/s line rate.
    * - per-link counter access
      - An APB access to a per-link drop counter waits until no egress update
-       is queued. After the worst aging burst that is about 2,000 cycles.
-       Egress drops sustained at one a cycle would hold it off without bound.
-   * - ingress latency margin
-     - One lookup and one check are outstanding per port. The staging FIFO
-       covers about 20 cycles of lookup or check latency at the MAC contract;
-       the forwarding unit answers in 3 and 5.
+       is queued and holds new release offers back meanwhile, so it waits at
+       most 13 cycles longer than on an idle core (18 cycles measured by
+       ``top/link_drop_read`` during an aging sweep). Each such access during
+       the aging sweep at a cluster-cycle boundary lengthens the sweep by up
+       to 13 cycles, which the configuration rules bound.
+   * - egress drop count delay
+     - An egress drop is counted when the buffer manager takes the frame's
+       release. After the worst aging burst up to 4,096 releases wait, so an
+       egress count can show up to about 4,096 cycles after its drop.
    * - per-port drop counters
-     - Kept in flops (576 bits per port, 4,608 in all) because a RAM cannot
-       take several increments in one cycle.
+     - Kept in flops (4,608 bits, about 58,000 cells in ``make synth``)
+       because several increments can meet in one cycle. A RAM would need
+       two banks with update queues, as the per-link counters have, and wait
+       states on reads that the register map promises to answer at once.
    * - release marker overwrite
      - The protocol state machine holds one release marker while another is
        in the permanence queue. If a third is computed while one waits, the

@@ -121,6 +121,24 @@ different frame, and that frame keeps its cells until its release is taken,
 so at most 512 releases can wait and a port never finds its queue full. A
 burst of TT overruns therefore stalls nothing and loses no cell.
 
+A queued release also carries a two-bit drop tag (``fl_rel_drop_e``): sent,
+or dropped as TT_OVERRUN, TT_AGED or TT_LATE. The drop is counted when the
+buffer manager takes the release, not when the port decides it. At a take
+with a drop tag, ``fl_egress`` reads the frame's ingress port and VL from a
+RAM of frame records (512 x 15, indexed by head cell, written at every TT
+enqueue) and emits the drop event two cycles after the take. Because the
+buffer manager takes at most one release a cycle, egress emits at most one
+drop event a cycle for all ports together. A head cell is enqueued again
+only after the buffer manager has freed its chain, which is several cycles
+after the last release was taken, so a record is never overwritten before it
+is read.
+
+The register block raises ``rel_hold`` while a per-link counter access waits
+for the egress bank. A port that is not already offering a release then
+keeps ``rel_valid`` low. An offer already made stays up until it is taken,
+so the valid/ready rule holds, and the takes stop after at most one per
+port.
+
 Engine to egress
 ----------------
 
@@ -157,3 +175,38 @@ resolution before the add. A step adds to the cycle time with carry into the cyc
 cluster time in either direction. A rate command sets the trim used from
 the next cycle on. A software step from the register block is handled like
 a protocol step; if both come in one cycle the clock applies both.
+
+Register block
+--------------
+
+Drop events reach ``fl_regs`` from NUM_PORTS + 3 sources: one for each
+ingress port, then egress, the protocol engine and the compression engine.
+They are registered once and then go to both kinds of counter.
+
+The per-port counters are flops, 18 reasons of 32 bits for every ingress
+port. Several sources can hit one counter in a cycle, so the hits are first
+summed per counter as bit planes and added in the next cycle.
+
+The per-link counters are held twice, in an egress bank and in a bank for
+all other sources. Each bank is an ``fl_ram_1r1w`` of 2,048 words with two
+counters in a word, behind a read-modify-write pipeline that forwards the
+two writes still in flight. We keep the updates in queues:
+
+* the egress bank takes the single egress source through a two-entry FIFO;
+* the other bank takes the rest through ``fl_regs_drop_queue``, which accepts
+  a push from every source in the same cycle (7 rows of NUM_PORTS + 2).
+
+A register access goes to both banks in the same cycle, ahead of queued
+updates, but only when the egress FIFO is empty. The egress FIFO therefore
+never holds more than one update when the next one arrives. While an access
+waits, ``rel_hold`` is high, so the egress updates pause and the FIFO
+empties. The access result is the sum of the two halves, saturated at all
+ones, and a clear writes zero to both. After reset both banks are swept to
+zero in 2,048 cycles before the window answers.
+
+``fl_egress`` and ``fl_regs`` take a NUM_PORTS parameter, by default the
+package value, so that layout can build them at reduced size. In
+``fl_egress`` it sets the number of port blocks and the depth of the
+schedule RAM. Each port block keeps one BE queue for every ingress port of
+the package. In ``fl_regs`` it sets the ingress ports whose drops are
+counted and the per-port registers.

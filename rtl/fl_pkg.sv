@@ -243,6 +243,14 @@ package fl_pkg;
     logic [VL_IDX_W-1:0] vl_idx;
   } fl_drop_ev_t;
 
+  // Egress drop carried by a release, counted when the buffer manager takes it
+  typedef enum logic [1:0] {
+    REL_SENT    = 2'd0,
+    REL_OVERRUN = 2'd1,
+    REL_AGED    = 2'd2,
+    REL_LATE    = 2'd3
+  } fl_rel_drop_e;
+
   typedef struct packed {
     logic                hit;
     logic [DROP_W-1:0]   reason;  // when not hit

@@ -38,9 +38,10 @@ module fl_tte
   output logic                               o_irq
 );
 
-  localparam int NUM_DROP_SRC = 2 * NUM_PORTS + 2;
-  localparam int DROP_SRC_PROTOCOL = 2 * NUM_PORTS;
-  localparam int DROP_SRC_COMPRESS = 2 * NUM_PORTS + 1;
+  localparam int NUM_DROP_SRC = NUM_PORTS + 3;
+  localparam int DROP_SRC_EGRESS = NUM_PORTS;
+  localparam int DROP_SRC_PROTOCOL = NUM_PORTS + 1;
+  localparam int DROP_SRC_COMPRESS = NUM_PORTS + 2;
 
   // CONFIGURATION AND STATUS
   fl_cfg_t                          cfg;
@@ -136,6 +137,7 @@ module fl_tte
   logic [NUM_PORTS-1:0]             rel_valid;
   logic [NUM_PORTS-1:0]             rel_ready;
   fl_cell_t [NUM_PORTS-1:0]         rel_head;
+  logic                             rel_hold;
   logic [CNT_CELLS_W-1:0]           free_cells;
 
   assign init_done = fwd_init_done & buf_init_done & egr_init_done;
@@ -168,6 +170,7 @@ module fl_tte
     .i_egr_tbl_done   (egr_tbl_done),
     .i_egr_tbl_rdata  (egr_tbl_rdata),
     .i_drop           (drop_ev),
+    .o_rel_hold       (rel_hold),
     .i_pstate         (pstate),
     .i_synced         (synced),
     .i_last_corr      (last_corr),
@@ -334,6 +337,7 @@ module fl_tte
     .o_rel_valid      (rel_valid),
     .i_rel_ready      (rel_ready),
     .o_rel_head       (rel_head),
+    .i_rel_hold       (rel_hold),
     .i_pcf_desc_valid (pcf_desc_valid),
     .i_pcf_desc       (pcf_desc),
     .i_tbl_valid      (egr_tbl_valid),
@@ -345,7 +349,7 @@ module fl_tte
     .o_tx_tdata       (o_tx_tdata),
     .o_tx_tkeep       (o_tx_tkeep),
     .o_tx_tlast       (o_tx_tlast),
-    .o_drop           (drop_ev[2*NUM_PORTS-1:NUM_PORTS]),
+    .o_drop           (drop_ev[DROP_SRC_EGRESS]),
     .o_init_done      (egr_init_done)
   );
 

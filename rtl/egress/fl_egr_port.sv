@@ -46,7 +46,10 @@ module fl_egr_port
 
     // ENQUEUE
     input logic                i_enq_valid,
+    // The VL of a frame is kept by fl_egress for drop counting.
+    /* verilator lint_off UNUSEDSIGNAL */
     input fl_desc_t            i_enq_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic     [WT_W-1:0] i_enq_wt16,
     input logic     [     1:0] i_enq_epoch,
 
@@ -63,23 +66,22 @@ module fl_egr_port
     input  logic [ ENTRY_W-1:0] i_sched_rsp,
 
     // BUFFER
-    output logic       o_rd_valid,
-    input  logic       i_rd_ready,
-    output fl_rd_req_t o_rd,
-    input  logic       i_rd_rsp_valid,
-    input  fl_rd_rsp_t i_rd_rsp,
-    output logic       o_rel_valid,
-    input  logic       i_rel_ready,
-    output fl_cell_t   o_rel_head,
+    output logic         o_rd_valid,
+    input  logic         i_rd_ready,
+    output fl_rd_req_t   o_rd,
+    input  logic         i_rd_rsp_valid,
+    input  fl_rd_rsp_t   i_rd_rsp,
+    output logic         o_rel_valid,
+    input  logic         i_rel_ready,
+    output fl_cell_t     o_rel_head,
+    output fl_rel_drop_e o_rel_drop,
 
     // EGRESS STREAM
     output logic              o_tx_tvalid,
     input  logic              i_tx_tready,
     output logic [DATA_W-1:0] o_tx_tdata,
     output logic [KEEP_W-1:0] o_tx_tkeep,
-    output logic              o_tx_tlast,
-
-    output fl_drop_ev_t o_drop
+    output logic              o_tx_tlast
 );
 
   localparam int NUM_RC = 4;
@@ -195,28 +197,26 @@ module fl_egr_port
   );
 
   // TT SERVICE
-  logic                    tt_overrun;
-  logic                    tt_stage_load;
-  logic                    tt_stage_clear;
-  fl_cell_t                tt_stage_cell;
-  logic                    tt_stage_ready;
-  logic     [   LEN_W-1:0] tt_len;
-  logic                    tt_pcf;
-  logic     [    WT_W-1:0] tt_wt16;
-  logic                    tt_start_req;
-  logic                    start_tt;
-  logic                    tt_drop_valid;
-  logic     [  DROP_W-1:0] tt_drop_reason;
-  fl_cell_t                tt_drop_cell;
-  logic     [  PORT_W-1:0] tt_drop_in_port;
-  logic     [VL_IDX_W-1:0] tt_drop_vl_idx;
-  logic                    tt_drop_ack;
-  logic                    next_known;
-  logic                    next_none;
-  logic                    next_wrap;
-  logic     [ CYCLE_W-1:0] next_cycle;
-  logic     [        31:0] next_offset;
-  logic                    inst_pend;
+  logic                       tt_overrun;
+  logic                       tt_stage_load;
+  logic                       tt_stage_clear;
+  fl_cell_t                   tt_stage_cell;
+  logic                       tt_stage_ready;
+  logic         [  LEN_W-1:0] tt_len;
+  logic                       tt_pcf;
+  logic         [   WT_W-1:0] tt_wt16;
+  logic                       tt_start_req;
+  logic                       start_tt;
+  logic                       tt_drop_valid;
+  fl_rel_drop_e               tt_drop_reason;
+  fl_cell_t                   tt_drop_cell;
+  logic                       tt_drop_ack;
+  logic                       next_known;
+  logic                       next_none;
+  logic                       next_wrap;
+  logic         [CYCLE_W-1:0] next_cycle;
+  logic         [       31:0] next_offset;
+  logic                       inst_pend;
 
   fl_egr_tt #(
       .WT_W   (WT_W),
@@ -240,8 +240,6 @@ module fl_egr_port
       .i_enq_cell       (i_enq_desc.head),
       .i_enq_len        (i_enq_desc.length),
       .i_enq_pcf        (i_enq_desc.pcf),
-      .i_enq_in_port    (i_enq_desc.in_port),
-      .i_enq_vl_idx     (i_enq_desc.vl_idx),
       .i_enq_wt16       (i_enq_wt16),
       .i_enq_epoch      (i_enq_epoch),
       .o_overrun        (tt_overrun),
@@ -263,8 +261,6 @@ module fl_egr_port
       .o_drop_valid     (tt_drop_valid),
       .o_drop_reason    (tt_drop_reason),
       .o_drop_cell      (tt_drop_cell),
-      .o_drop_in_port   (tt_drop_in_port),
-      .o_drop_vl_idx    (tt_drop_vl_idx),
       .i_drop_ack       (tt_drop_ack),
       .o_next_known     (next_known),
       .o_next_none      (next_none),
@@ -533,34 +529,26 @@ module fl_egr_port
 
   // RELEASES AND DROPS
   // An overrun comes with an enqueue that cannot wait, so it goes first. The reader's release and
-  // the TT drops wait for a free entry.
-  logic        rel_push;
-  fl_cell_t    rel_push_cell;
-  logic        rel_full;
-  fl_drop_ev_t drop_nxt;
+  // the TT drops wait for a free entry. A drop travels with its release and is counted only when
+  // the buffer manager takes it.
+  logic         rel_push;
+  fl_cell_t     rel_push_cell;
+  fl_rel_drop_e rel_push_drop;
+  logic         rel_full;
 
   assign reader_rel_ack = !tt_overrun && reader_rel_valid && !rel_full;
   assign tt_drop_ack = !tt_overrun && !reader_rel_valid && tt_drop_valid && !rel_full;
   assign rel_push = tt_overrun || reader_rel_ack || tt_drop_ack;
 
   always_comb begin
-    drop_nxt      = '0;
     rel_push_cell = tt_drop_cell;
+    rel_push_drop = tt_drop_reason;
     if (tt_overrun) begin
-      rel_push_cell     = i_enq_desc.head;
-      drop_nxt.valid    = 1'b1;
-      drop_nxt.port     = i_enq_desc.in_port;
-      drop_nxt.reason   = DROP_TT_OVERRUN;
-      drop_nxt.vl_known = 1'b1;
-      drop_nxt.vl_idx   = i_enq_desc.vl_idx;
+      rel_push_cell = i_enq_desc.head;
+      rel_push_drop = REL_OVERRUN;
     end else if (reader_rel_ack) begin
       rel_push_cell = reader_rel_cell;
-    end else if (tt_drop_ack) begin
-      drop_nxt.valid    = 1'b1;
-      drop_nxt.port     = tt_drop_in_port;
-      drop_nxt.reason   = tt_drop_reason;
-      drop_nxt.vl_known = 1'b1;
-      drop_nxt.vl_idx   = tt_drop_vl_idx;
+      rel_push_drop = REL_SENT;
     end
   end
 
@@ -569,19 +557,13 @@ module fl_egr_port
       .i_rst_n(i_rst_n),
       .i_push (rel_push),
       .i_cell (rel_push_cell),
+      .i_drop (rel_push_drop),
       .o_full (rel_full),
       .o_valid(o_rel_valid),
       .o_cell (o_rel_head),
+      .o_drop (o_rel_drop),
       .i_ready(i_rel_ready)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_drop <= '0;
-    end else begin
-      o_drop <= drop_nxt;
-    end
-  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -6,17 +6,25 @@ module fl_egr_release
     input logic i_rst_n,
 
     // PUSH
-    input  logic     i_push,
-    input  fl_cell_t i_cell,
-    output logic     o_full,
+    input  logic         i_push,
+    input  fl_cell_t     i_cell,
+    input  fl_rel_drop_e i_drop,
+    output logic         o_full,
 
     // HEAD
-    output logic     o_valid,
-    output fl_cell_t o_cell,
-    input  logic     i_ready
+    output logic         o_valid,
+    output fl_cell_t     o_cell,
+    output fl_rel_drop_e o_drop,
+    input  logic         i_ready
 );
 
+  typedef struct packed {
+    fl_rel_drop_e drop;
+    fl_cell_t     head;
+  } entry_t;
+
   localparam int LANES = 4;  // entries in a RAM word, so the queue fits one 128-word macro
+  localparam int ENTRY_W = $bits(entry_t);
   localparam int WORDS = NUM_CELLS / LANES;
   localparam int WORD_AW = $clog2(WORDS);
   localparam int WORD_CW = WORD_AW + 1;
@@ -29,33 +37,34 @@ module fl_egr_release
   // order: output stage, unpacked word, RAM, gather register.
 
   // STATE
-  fl_cell_t [       LANES-2:0] gather_r;
-  logic     [     LANE_CW-1:0] gather_count_r;
-  logic     [     WORD_AW-1:0] wr_ptr_r;
-  logic     [     WORD_AW-1:0] rd_ptr_r;
-  logic     [     WORD_CW-1:0] word_count_r;
-  logic                        read_r;
-  fl_cell_t [       LANES-1:0] unpack_r;
-  logic     [     LANE_CW-1:0] unpack_count_r;
-  fl_cell_t [   OUT_DEPTH-1:0] out_r;
-  logic     [      OUT_CW-1:0] out_count_r;
+  entry_t [        LANES-2:0] gather_r;
+  logic   [      LANE_CW-1:0] gather_count_r;
+  logic   [      WORD_AW-1:0] wr_ptr_r;
+  logic   [      WORD_AW-1:0] rd_ptr_r;
+  logic   [      WORD_CW-1:0] word_count_r;
+  logic                       read_r;
+  entry_t [        LANES-1:0] unpack_r;
+  logic   [      LANE_CW-1:0] unpack_count_r;
+  entry_t [    OUT_DEPTH-1:0] out_r;
+  logic   [       OUT_CW-1:0] out_count_r;
 
   // MOVES
-  logic                        out_room;
-  logic                        behind_empty;
-  logic                        take_unpack;
-  logic                        take_gather;
-  logic                        bypass;
-  logic                        out_push;
-  fl_cell_t                    out_push_cell;
-  logic     [      OUT_CW-1:0] out_count_nxt;
-  logic                        pop;
-  logic                        push_gather;
-  logic     [     LANE_CW-1:0] gather_left;
-  logic                        word_write;
-  logic                        word_read;
-  logic     [LANES*CELL_W-1:0] word_wdata;
-  logic     [LANES*CELL_W-1:0] word_rdata;
+  logic                       out_room;
+  logic                       behind_empty;
+  logic                       take_unpack;
+  logic                       take_gather;
+  logic                       bypass;
+  logic                       out_push;
+  entry_t                     push_entry;
+  entry_t                     out_push_entry;
+  logic   [       OUT_CW-1:0] out_count_nxt;
+  logic                       pop;
+  logic                       push_gather;
+  logic   [      LANE_CW-1:0] gather_left;
+  logic                       word_write;
+  logic                       word_read;
+  logic   [LANES*ENTRY_W-1:0] word_wdata;
+  logic   [LANES*ENTRY_W-1:0] word_rdata;
 
   assign pop = o_valid && i_ready;
   assign out_room = (out_count_r != OUT_CW'(OUT_DEPTH));
@@ -64,19 +73,20 @@ module fl_egr_release
   assign take_gather = behind_empty && (gather_count_r != '0) && out_room;
   assign bypass = i_push && behind_empty && (gather_count_r == '0) && out_room;
   assign out_push = take_unpack || take_gather || bypass;
-  assign out_push_cell = take_unpack ? unpack_r[0] : (take_gather ? gather_r[0] : i_cell);
+  assign push_entry = '{drop: i_drop, head: i_cell};
+  assign out_push_entry = take_unpack ? unpack_r[0] : (take_gather ? gather_r[0] : push_entry);
   assign out_count_nxt = out_count_r + OUT_CW'(out_push) - OUT_CW'(pop);
 
   assign push_gather = i_push && !bypass;
   assign gather_left = gather_count_r - LANE_CW'(take_gather);
   assign word_write = push_gather && (gather_left == LANE_CW'(LANES - 1));
   assign word_read = (word_count_r != '0) && !read_r && (unpack_count_r == '0);
-  assign word_wdata = {i_cell, gather_r};
+  assign word_wdata = {push_entry, gather_r};
 
   // RAM
   fl_ram_1r1w #(
       .DEPTH(WORDS),
-      .WIDTH(LANES * CELL_W)
+      .WIDTH(LANES * ENTRY_W)
   ) u_ram (
       .i_clk    (i_clk),
       .i_wr_en  (word_write),
@@ -125,7 +135,7 @@ module fl_egr_release
       end
     end
     if (push_gather && !word_write) begin
-      gather_r[gather_left] <= i_cell;
+      gather_r[gather_left] <= push_entry;
     end
 
     if (read_r) begin
@@ -142,12 +152,13 @@ module fl_egr_release
       end
     end
     if (out_push) begin
-      out_r[out_count_nxt-1'b1] <= out_push_cell;
+      out_r[out_count_nxt-1'b1] <= out_push_entry;
     end
   end
 
   assign o_valid = (out_count_r != '0);
-  assign o_cell  = out_r[0];
+  assign o_cell  = out_r[0].head;
+  assign o_drop  = out_r[0].drop;
   assign o_full  = (word_count_r == WORD_CW'(WORDS));
 
   // ASSERTIONS

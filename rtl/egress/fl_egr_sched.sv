@@ -2,7 +2,11 @@
 module fl_egr_sched
   import fl_pkg::*;
 #(
-    parameter int ENTRY_W = 48
+    // Smaller than the package value only in unit layout runs
+    /* verilator lint_off VARHIDDEN */
+    parameter int NUM_PORTS = fl_pkg::NUM_PORTS,
+    /* verilator lint_on VARHIDDEN */
+    parameter int ENTRY_W   = 48
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -25,14 +29,24 @@ module fl_egr_sched
 );
 
   localparam int NUM_SCHED_BANKS = 2;
-  localparam int RAM_AW = PORT_W + SCHED_AW;
-  localparam int RAM_DEPTH = 1 << RAM_AW;
+  localparam int SEL_W = $clog2(NUM_PORTS);  // zero for one port
+  localparam int RAM_AW = SEL_W + SCHED_AW;
+  localparam int RAM_DEPTH = NUM_PORTS << SCHED_AW;
   localparam int NUM_REQ = NUM_PORTS + 1;
   localparam int REQ_W = $clog2(NUM_REQ);
   localparam int TBL_REQ = NUM_PORTS;
   localparam int IDX_BANK = SCHED_AW;
   localparam int IDX_PORT = SCHED_AW + 1;
-  localparam int IDX_TOP = IDX_PORT + PORT_W;
+  localparam int IDX_PORT_W = 16 - IDX_PORT;
+  localparam int PSEL_W = (NUM_PORTS > 1) ? SEL_W : 1;
+
+  typedef logic [IDX_PORT_W-1:0] index_port_t;
+
+  // Addresses are {port, entry}, and a port of zero width drops out of the cast.
+  function automatic logic [RAM_AW-1:0] ram_address(input index_port_t port,
+                                                    input logic [SCHED_AW-1:0] entry);
+    return RAM_AW'({port, entry});
+  endfunction
 
   // INITIALIZATION SWEEP
   logic              init_done_r;
@@ -67,9 +81,10 @@ module fl_egr_sched
   logic              tbl_done_r;
 
   assign tbl_pending = init_done_r && i_tbl_valid && !tbl_busy_r && !tbl_hold_r;
-  assign tbl_legal = (i_tbl.tbl == TBL_EGR_SCHED) && (i_tbl.index[15:IDX_TOP] == '0);
+  assign tbl_legal = (i_tbl.tbl == TBL_EGR_SCHED)
+                   && (i_tbl.index[15:IDX_PORT] < index_port_t'(NUM_PORTS));
   assign tbl_bank = i_tbl.index[IDX_BANK];
-  assign tbl_addr = {i_tbl.index[IDX_TOP-1:IDX_PORT], i_tbl.index[SCHED_AW-1:0]};
+  assign tbl_addr = ram_address(i_tbl.index[15:IDX_PORT], i_tbl.index[SCHED_AW-1:0]);
   assign tbl_refuse = tbl_pending && !tbl_legal;
 
   // BANKS
@@ -84,6 +99,7 @@ module fl_egr_sched
     logic               ram_we;
     logic [ RAM_AW-1:0] ram_addr;
     logic [ENTRY_W-1:0] ram_wdata;
+    logic [ PSEL_W-1:0] port_sel;
 
     always_comb begin
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -109,6 +125,7 @@ module fl_egr_sched
       ram_we    = 1'b1;
       ram_addr  = init_addr_r;
       ram_wdata = '0;
+      port_sel  = '0;
       if (init_done_r) begin
         ram_en = gnt_any[b];
         ram_we = gnt[b][TBL_REQ] && i_tbl.write;
@@ -116,7 +133,8 @@ module fl_egr_sched
           ram_addr  = tbl_addr;
           ram_wdata = i_tbl.wdata[ENTRY_W-1:0];
         end else begin
-          ram_addr = {gnt_idx[b][PORT_W-1:0], i_req_addr[gnt_idx[b][PORT_W-1:0]]};
+          port_sel = PSEL_W'(gnt_idx[b]);
+          ram_addr = ram_address(index_port_t'(port_sel), i_req_addr[port_sel]);
         end
       end
     end

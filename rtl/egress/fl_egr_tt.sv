@@ -24,16 +24,14 @@ module fl_egr_tt
     input logic [        1:0] i_epoch,
 
     // ENQUEUE
-    input  logic                    i_enq_valid,
-    input  logic     [  SLOT_W-1:0] i_enq_slot,
-    input  fl_cell_t                i_enq_cell,
-    input  logic     [   LEN_W-1:0] i_enq_len,
-    input  logic                    i_enq_pcf,
-    input  logic     [  PORT_W-1:0] i_enq_in_port,
-    input  logic     [VL_IDX_W-1:0] i_enq_vl_idx,
-    input  logic     [    WT_W-1:0] i_enq_wt16,
-    input  logic     [         1:0] i_enq_epoch,
-    output logic                    o_overrun,
+    input  logic                  i_enq_valid,
+    input  logic     [SLOT_W-1:0] i_enq_slot,
+    input  fl_cell_t              i_enq_cell,
+    input  logic     [ LEN_W-1:0] i_enq_len,
+    input  logic                  i_enq_pcf,
+    input  logic     [  WT_W-1:0] i_enq_wt16,
+    input  logic     [       1:0] i_enq_epoch,
+    output logic                  o_overrun,
 
     // SCHEDULE RAM
     output logic                o_sched_req,
@@ -57,12 +55,10 @@ module fl_egr_tt
     input  logic i_start,
 
     // DROPS
-    output logic                    o_drop_valid,
-    output logic     [  DROP_W-1:0] o_drop_reason,
-    output fl_cell_t                o_drop_cell,
-    output logic     [  PORT_W-1:0] o_drop_in_port,
-    output logic     [VL_IDX_W-1:0] o_drop_vl_idx,
-    input  logic                    i_drop_ack,
+    output logic         o_drop_valid,
+    output fl_rel_drop_e o_drop_reason,
+    output fl_cell_t     o_drop_cell,
+    input  logic         i_drop_ack,
 
     // NEXT INSTANT
     output logic               o_next_known,
@@ -74,7 +70,7 @@ module fl_egr_tt
 );
 
   localparam int EPOCH_W = 2;
-  localparam int SLOT_ENTRY_W = EPOCH_W + CELL_W + LEN_W + 1 + PORT_W + VL_IDX_W + WT_W;
+  localparam int SLOT_ENTRY_W = EPOCH_W + CELL_W + LEN_W + 1 + WT_W;
   localparam int DETECT_LAT = 2;  // instant to first service cycle, plus one for the beat register
   localparam int WINDOW_W = 10;
   localparam logic signed [WINDOW_W-1:0] WINDOW_ONE = 1;
@@ -124,8 +120,6 @@ module fl_egr_tt
   fl_cell_t                    rd_cell;
   logic     [       LEN_W-1:0] rd_len;
   logic                        rd_pcf;
-  logic     [      PORT_W-1:0] rd_in_port;
-  logic     [    VL_IDX_W-1:0] rd_vl_idx;
   logic     [        WT_W-1:0] rd_wt;
   logic     [      SLOT_W-1:0] sweep_slot_r;
   logic     [      SLOT_W-1:0] held_slot_r;
@@ -135,10 +129,8 @@ module fl_egr_tt
 
   assign o_overrun = i_enq_valid && slot_valid_r[i_enq_slot];
   assign enq_take = i_enq_valid && !slot_valid_r[i_enq_slot];
-  assign slot_wdata = {
-    i_enq_epoch, i_enq_cell, i_enq_len, i_enq_pcf, i_enq_in_port, i_enq_vl_idx, i_enq_wt16
-  };
-  assign {rd_epoch, rd_cell, rd_len, rd_pcf, rd_in_port, rd_vl_idx, rd_wt} = slot_rdata;
+  assign slot_wdata = {i_enq_epoch, i_enq_cell, i_enq_len, i_enq_pcf, i_enq_wt16};
+  assign {rd_epoch, rd_cell, rd_len, rd_pcf, rd_wt} = slot_rdata;
 
   fl_ram_1r1w #(
       .DEPTH(NUM_SLOTS),
@@ -421,16 +413,14 @@ module fl_egr_tt
   assign o_inst_pend = inst_pend;
 
   // PREFETCH STAGE
-  stage_e                  stage_r;
-  stage_e                  stage_nxt;
-  logic     [ EPOCH_W-1:0] stage_epoch_r;
-  fl_cell_t                stage_cell_r;
-  logic     [   LEN_W-1:0] stage_len_r;
-  logic                    stage_pcf_r;
-  logic     [  PORT_W-1:0] stage_in_port_r;
-  logic     [VL_IDX_W-1:0] stage_vl_idx_r;
-  logic     [    WT_W-1:0] stage_wt_r;
-  logic                    stage_has_desc;
+  stage_e                 stage_r;
+  stage_e                 stage_nxt;
+  logic     [EPOCH_W-1:0] stage_epoch_r;
+  fl_cell_t               stage_cell_r;
+  logic     [  LEN_W-1:0] stage_len_r;
+  logic                   stage_pcf_r;
+  logic     [   WT_W-1:0] stage_wt_r;
+  logic                   stage_has_desc;
 
   assign held_occupied  = slot_valid_r[held_slot_r];
   assign held_missed    = missed_r[held_slot_r];
@@ -491,13 +481,11 @@ module fl_egr_tt
 
   always_ff @(posedge i_clk) begin
     if (o_stage_load) begin
-      stage_epoch_r   <= rd_epoch;
-      stage_cell_r    <= rd_cell;
-      stage_len_r     <= rd_len;
-      stage_pcf_r     <= rd_pcf;
-      stage_in_port_r <= rd_in_port;
-      stage_vl_idx_r  <= rd_vl_idx;
-      stage_wt_r      <= rd_wt;
+      stage_epoch_r <= rd_epoch;
+      stage_cell_r  <= rd_cell;
+      stage_len_r   <= rd_len;
+      stage_pcf_r   <= rd_pcf;
+      stage_wt_r    <= rd_wt;
     end
   end
 
@@ -553,18 +541,16 @@ module fl_egr_tt
   // AGING SWEEP
   // After every cluster-cycle boundary each occupied slot is read once, and a frame that entered
   // two boundaries ago is dropped. A pending instant checks its own frame, so the sweep leaves it.
-  sweep_e                  sweep_r;
-  logic                    sweep_touched_r;
-  logic     [ EPOCH_W-1:0] sweep_epoch_r;
-  fl_cell_t                sweep_cell_r;
-  logic     [  PORT_W-1:0] sweep_in_port_r;
-  logic     [VL_IDX_W-1:0] sweep_vl_idx_r;
-  logic                    sweep_drop;
-  logic                    sweep_drop_ack;
-  logic                    sweep_touch;
-  logic                    sweep_next;
-  logic                    sweep_aged;
-  logic                    sweep_live;
+  sweep_e                 sweep_r;
+  logic                   sweep_touched_r;
+  logic     [EPOCH_W-1:0] sweep_epoch_r;
+  fl_cell_t               sweep_cell_r;
+  logic                   sweep_drop;
+  logic                   sweep_drop_ack;
+  logic                   sweep_touch;
+  logic                   sweep_next;
+  logic                   sweep_aged;
+  logic                   sweep_live;
 
   assign sweep_aged = is_aged(i_epoch, sweep_epoch_r);
   assign sweep_live = (sweep_r == SW_DECIDE) && slot_valid_r[sweep_slot_r] && !sweep_touched_r;
@@ -606,10 +592,8 @@ module fl_egr_tt
 
   always_ff @(posedge i_clk) begin
     if (sweep_r == SW_READ) begin
-      sweep_epoch_r   <= rd_epoch;
-      sweep_cell_r    <= rd_cell;
-      sweep_in_port_r <= rd_in_port;
-      sweep_vl_idx_r  <= rd_vl_idx;
+      sweep_epoch_r <= rd_epoch;
+      sweep_cell_r  <= rd_cell;
     end
   end
 
@@ -620,15 +604,11 @@ module fl_egr_tt
 
   always_comb begin
     if (serve_drop) begin
-      o_drop_reason  = stage_aged ? DROP_TT_AGED : DROP_TT_LATE;
-      o_drop_cell    = stage_cell_r;
-      o_drop_in_port = stage_in_port_r;
-      o_drop_vl_idx  = stage_vl_idx_r;
+      o_drop_reason = stage_aged ? REL_AGED : REL_LATE;
+      o_drop_cell   = stage_cell_r;
     end else begin
-      o_drop_reason  = DROP_TT_AGED;
-      o_drop_cell    = sweep_cell_r;
-      o_drop_in_port = sweep_in_port_r;
-      o_drop_vl_idx  = sweep_vl_idx_r;
+      o_drop_reason = REL_AGED;
+      o_drop_cell   = sweep_cell_r;
     end
   end
 

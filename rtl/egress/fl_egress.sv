@@ -1,7 +1,12 @@
-// Egress scheduler: shared schedule RAM and eight port blocks.
+// Egress scheduler: shared schedule RAM and one block per port.
 module fl_egress
   import fl_pkg::*;
-(
+#(
+    // Smaller than the package value only in unit layout runs
+    /* verilator lint_off VARHIDDEN */
+    parameter int NUM_PORTS = fl_pkg::NUM_PORTS
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic                    i_clk,
     input logic                    i_rst_n,
     // Every unit gets the whole configuration, and egress reads only some fields.
@@ -34,6 +39,7 @@ module fl_egress
     output logic       [NUM_PORTS-1:0] o_rel_valid,
     input  logic       [NUM_PORTS-1:0] i_rel_ready,
     output fl_cell_t   [NUM_PORTS-1:0] o_rel_head,
+    input  logic                       i_rel_hold,
 
     // ENGINE PCF
     input logic         i_pcf_desc_valid,
@@ -52,8 +58,8 @@ module fl_egress
     output logic [NUM_PORTS-1:0][KEEP_W-1:0] o_tx_tkeep,
     output logic [NUM_PORTS-1:0]             o_tx_tlast,
 
-    output fl_drop_ev_t [NUM_PORTS-1:0] o_drop,
-    output logic                        o_init_done
+    output fl_drop_ev_t o_drop,
+    output logic        o_init_done
 );
 
   localparam int WT_W = 24;  // wire time in 1/16 ns
@@ -62,7 +68,8 @@ module fl_egress
   localparam int MARGIN_CYCLES = 7;  // guard pipeline age plus the two cycles to the first beat
   localparam int STEP_LATENCY_NS = 320;  // latest landing of a step after the correction point
   localparam int PCF_LEN = 60;
-  localparam int ENQ_TAG_W = NUM_PORTS + $bits(fl_desc_t) + 2;
+  localparam int ENQ_TAG_W = $bits(fl_pmask_t) + $bits(fl_desc_t) + 2;
+  localparam int RECORD_W = PORT_W + VL_IDX_W;
 
   // TIME
   logic [31:0] ctime_ns;
@@ -214,7 +221,8 @@ module fl_egress
   logic [NUM_PORTS-1:0][ ENTRY_W-1:0] sched_rsp;
 
   fl_egr_sched #(
-      .ENTRY_W(ENTRY_W)
+      .NUM_PORTS(NUM_PORTS),
+      .ENTRY_W  (ENTRY_W)
   ) u_sched (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -232,6 +240,9 @@ module fl_egress
   );
 
   // PORTS
+  logic         [NUM_PORTS-1:0] port_rel_valid;
+  fl_rel_drop_e [NUM_PORTS-1:0] port_rel_drop;
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     fl_egr_port #(
         .PORT_INDEX(p),
@@ -288,16 +299,115 @@ module fl_egress
         .o_rd             (o_rd[p]),
         .i_rd_rsp_valid   (i_rd_rsp_valid[p]),
         .i_rd_rsp         (i_rd_rsp[p]),
-        .o_rel_valid      (o_rel_valid[p]),
+        .o_rel_valid      (port_rel_valid[p]),
         .i_rel_ready      (i_rel_ready[p]),
         .o_rel_head       (o_rel_head[p]),
+        .o_rel_drop       (port_rel_drop[p]),
         .o_tx_tvalid      (o_tx_tvalid[p]),
         .i_tx_tready      (i_tx_tready[p]),
         .o_tx_tdata       (o_tx_tdata[p]),
         .o_tx_tkeep       (o_tx_tkeep[p]),
-        .o_tx_tlast       (o_tx_tlast[p]),
-        .o_drop           (o_drop[p])
+        .o_tx_tlast       (o_tx_tlast[p])
     );
+  end
+
+  // RELEASE HOLD
+  // While a per-link counter access waits for the egress bank, no port makes a new offer, so the
+  // takes stop after at most one per port. An offer already made stays up until it is taken.
+  logic [NUM_PORTS-1:0] rel_offered_r;
+
+  assign o_rel_valid = port_rel_valid & (rel_offered_r | {NUM_PORTS{!i_rel_hold}});
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_offered_r <= '0;
+    end else begin
+      rel_offered_r <= o_rel_valid & ~i_rel_ready;
+    end
+  end
+
+  // TAKES
+  // The buffer manager takes at most one release a cycle from all ports, so a drop counted when
+  // its release is taken gives the counters at most one egress update a cycle.
+  logic         [NUM_PORTS-1:0] rel_take;
+  logic         [          1:0] take_drop;
+  fl_cell_t                     take_cell;
+  fl_rel_drop_e                 take_drop_r;
+  fl_cell_t                     take_cell_r;
+
+  assign rel_take = o_rel_valid & i_rel_ready;
+
+  always_comb begin
+    take_drop = '0;
+    take_cell = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rel_take[p]) begin
+        take_drop = take_drop | port_rel_drop[p];
+        take_cell = take_cell | o_rel_head[p];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_drop_r <= REL_SENT;
+    end else begin
+      take_drop_r <= fl_rel_drop_e'(take_drop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    take_cell_r <= take_cell;
+  end
+
+  // FRAME RECORDS
+  // Ingress port and VL of every TT frame by head cell. A head cell is enqueued again only after
+  // the buffer manager has freed it, which is several cycles after its last release was read here.
+  logic                record_write;
+  logic [RECORD_W-1:0] record_wdata;
+  logic                record_read;
+  logic [RECORD_W-1:0] record_rdata;
+
+  assign record_write = i_enq_valid && (i_enq_desc.cls == CLASS_TT);
+  assign record_wdata = {i_enq_desc.in_port, i_enq_desc.vl_idx};
+  assign record_read  = (take_drop_r != REL_SENT);
+
+  fl_ram_1r1w #(
+      .DEPTH(NUM_CELLS),
+      .WIDTH(RECORD_W)
+  ) u_records (
+      .i_clk    (i_clk),
+      .i_wr_en  (record_write),
+      .i_wr_addr(i_enq_desc.head),
+      .i_wr_data(record_wdata),
+      .i_rd_en  (record_read),
+      .i_rd_addr(take_cell_r),
+      .o_rd_data(record_rdata)
+  );
+
+  // DROP EVENTS
+  fl_rel_drop_e event_drop_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      event_drop_r <= REL_SENT;
+    end else begin
+      event_drop_r <= take_drop_r;
+    end
+  end
+
+  always_comb begin
+    o_drop          = '0;
+    o_drop.valid    = (event_drop_r != REL_SENT);
+    o_drop.port     = record_rdata[RECORD_W-1-:PORT_W];
+    o_drop.vl_known = 1'b1;
+    o_drop.vl_idx   = record_rdata[VL_IDX_W-1:0];
+    unique case (event_drop_r)
+      REL_OVERRUN: o_drop.reason = DROP_TT_OVERRUN;
+      REL_AGED:    o_drop.reason = DROP_TT_AGED;
+      REL_LATE:    o_drop.reason = DROP_TT_LATE;
+      default:     o_drop.reason = DROP_NONE;
+    endcase
   end
 
   // ASSERTIONS
@@ -308,6 +418,15 @@ module fl_egress
   a_no_enqueue_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_init_done |-> !i_enq_valid)
   else $error("fl_egress: enqueue before initialization");
+  a_one_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      rel_take
+  ) && ((i_rel_ready & ~o_rel_valid) == '0))
+  else $error("fl_egress: release taken without an offer, or more than one in a cycle");
+  a_record_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(record_write && record_read && i_enq_desc.head == take_cell_r))
+  else $error("fl_egress: frame record %0d written while its drop is read", take_cell_r);
 `endif
 
 endmodule

@@ -2,7 +2,11 @@
 module fl_regs
   import fl_pkg::*;
 #(
-    localparam int NUM_DROP_SRC = 2 * NUM_PORTS + 2
+    // Smaller than the package value only in unit layout runs
+    /* verilator lint_off VARHIDDEN */
+    parameter int NUM_PORTS = fl_pkg::NUM_PORTS,
+    /* verilator lint_on VARHIDDEN */
+    localparam int NUM_DROP_SRC = NUM_PORTS + 3  // ingress ports, egress, protocol, compression
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -39,18 +43,19 @@ module fl_regs
     input  logic        [63:0] i_egr_tbl_rdata,
 
     // EVENTS AND STATUS
-    input fl_drop_ev_t [NUM_DROP_SRC-1:0] i_drop,
-    input logic        [             2:0] i_pstate,
-    input logic                           i_synced,
-    input logic signed [            31:0] i_last_corr,
-    input logic        [  MEMB_CNT_W-1:0] i_sync_count,
-    input logic        [  MEMB_CNT_W-1:0] i_async_count,
-    input logic                           i_clique,
-    input logic                           i_sync_loss,
-    input logic        [     CYCLE_W-1:0] i_cycle,
-    input logic        [        NS_W-1:0] i_sync_time,
-    input logic signed [            31:0] i_rate_trim,
-    input logic        [ CNT_CELLS_W-1:0] i_free_cells,
+    input  fl_drop_ev_t [NUM_DROP_SRC-1:0] i_drop,
+    output logic                           o_rel_hold,
+    input  logic        [             2:0] i_pstate,
+    input  logic                           i_synced,
+    input  logic signed [            31:0] i_last_corr,
+    input  logic        [  MEMB_CNT_W-1:0] i_sync_count,
+    input  logic        [  MEMB_CNT_W-1:0] i_async_count,
+    input  logic                           i_clique,
+    input  logic                           i_sync_loss,
+    input  logic        [     CYCLE_W-1:0] i_cycle,
+    input  logic        [        NS_W-1:0] i_sync_time,
+    input  logic signed [            31:0] i_rate_trim,
+    input  logic        [ CNT_CELLS_W-1:0] i_free_cells,
 
     // SOFTWARE STEP AND INTERRUPT
     output logic               o_sw_step_valid,
@@ -417,7 +422,9 @@ module fl_regs
   assign addr_drop_space = addr_r[APB_AW-1:10] == REG_DROP_BASE[APB_AW-1:10];
   assign plain_write     = apb_fire && i_pwrite && plain_ok_r;
 
-  fl_regs_config u_config (
+  fl_regs_config #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_config (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_rd_addr   (i_paddr),
@@ -507,6 +514,7 @@ module fl_regs
   end
 
   fl_regs_port_drops #(
+      .NUM_PORTS  (NUM_PORTS),
       .NUM_SOURCES(NUM_DROP_SRC)
   ) u_port_drops (
       .i_clk         (i_clk),
@@ -521,7 +529,7 @@ module fl_regs
   );
 
   fl_regs_link_drops #(
-      .NUM_SOURCES(NUM_DROP_SRC)
+      .NUM_PORTS(NUM_PORTS)
   ) u_link_drops (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -531,7 +539,8 @@ module fl_regs
       .i_op_index  (tbl_req_r.index[VL_IDX_W-1:0]),
       .o_op_done   (link_done),
       .o_op_rdata  (link_rdata),
-      .o_sweep_done(link_sweep_done)
+      .o_sweep_done(link_sweep_done),
+      .o_rel_hold  (o_rel_hold)
   );
 
   // EVENT COUNTERS

@@ -1,7 +1,12 @@
 // Configuration registers of the register block, with their reset values and field masks.
 module fl_regs_config
   import fl_pkg::*;
-(
+#(
+    // Smaller than the package value only in unit layout runs
+    /* verilator lint_off VARHIDDEN */
+    parameter int NUM_PORTS = fl_pkg::NUM_PORTS
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -198,7 +203,7 @@ module fl_regs_config
         o_rd_data = rw_r[i];
       end
     end
-    if (rd_port_space && rd_port_reg < 3'(NUM_PORT_RW)) begin
+    if (rd_port_space && 32'(rd_port) < NUM_PORTS && rd_port_reg < 3'(NUM_PORT_RW)) begin
       o_rd_hit  = 1'b1;
       o_rd_data = port_r[rd_port][rd_port_reg[1:0]];
     end
@@ -249,7 +254,7 @@ module fl_regs_config
     o_cfg.marker           = rw_r[RW_MARKER];
     o_cfg.pcf_vl_tx        = rw_r[RW_PCF_VL][15:0];
     o_cfg.src_mac          = {rw_r[RW_SRC_MAC_HI][15:0], rw_r[RW_SRC_MAC_LO]};
-    o_cfg.pcf_port_mask    = rw_r[RW_PCF_PORTS][NUM_PORTS-1:0];
+    o_cfg.pcf_port_mask    = rw_r[RW_PCF_PORTS][$bits(fl_pmask_t)-1:0];
     o_cfg.master_mask      = rw_r[RW_MASTER_MASK];
     o_cfg.obs_window       = rw_r[RW_OBS_WINDOW];
     o_cfg.dmax             = rw_r[RW_DMAX];

@@ -2,33 +2,37 @@
 module fl_regs_link_drops
   import fl_pkg::*;
 #(
-    parameter int NUM_SOURCES = 2 * NUM_PORTS + 2
+    // Smaller than the package value only in unit layout runs
+    /* verilator lint_off VARHIDDEN */
+    parameter  int NUM_PORTS   = fl_pkg::NUM_PORTS,
+    /* verilator lint_on VARHIDDEN */
+    localparam int NUM_SOURCES = NUM_PORTS + 3
 ) (
     input logic                          i_clk,
     input logic                          i_rst_n,
     input fl_drop_ev_t [NUM_SOURCES-1:0] i_drop,
 
     // REGISTER ACCESS
-    input  logic                i_op_valid,   // one-cycle pulse
+    input  logic                i_op_valid,    // one-cycle pulse
     input  logic                i_op_clear,
     input  logic [VL_IDX_W-1:0] i_op_index,
     output logic                o_op_done,
     output logic [        31:0] o_op_rdata,
-    output logic                o_sweep_done
+    output logic                o_sweep_done,
+    output logic                o_rel_hold     // egress ports make no new release offer
 );
 
-  localparam int NUM_EGRESS = NUM_PORTS;
-  localparam int NUM_OTHER = NUM_SOURCES - NUM_EGRESS;
+  localparam int SRC_EGRESS = NUM_PORTS;
+  localparam int NUM_OTHER = NUM_SOURCES - 1;
   localparam int PAIR_IDX_W = VL_IDX_W - 1;
 
-  // Every egress drop is also a push into that port's 16-entry release queue, and the
-  // buffer manager takes one release a cycle. Over any span the egress ports deliver
-  // at most one update a cycle plus 128, and the egress bank retires one a cycle
-  // while any is queued. The other sources see frames of eight beats or more, one
-  // beat a cycle per port, and the other bank loses at most one cycle in eight to
-  // register accesses.
-  localparam int EGRESS_ROWS = 16 + 1;  // 136 updates
-  localparam int OTHER_ROWS = 7;  // 70 updates
+  // Egress drops arrive one a cycle at most, because each is counted as the buffer manager takes
+  // its release. The egress bank retires one a cycle, and a register access takes its slot only
+  // when nothing is queued, so one update can be queued when the next arrives. The other sources
+  // see frames of eight beats or more, one beat a cycle per port, and the other bank loses at most
+  // one cycle in eight to register accesses.
+  localparam int EGRESS_DEPTH = 2;
+  localparam int OTHER_ROWS = 7;  // 70 updates at eight ports
 
   localparam logic [1:0] OP_INC = 2'd0;
   localparam logic [1:0] OP_READ = 2'd1;
@@ -39,33 +43,27 @@ module fl_regs_link_drops
   typedef logic [PAIR_IDX_W-1:0] pair_t;
 
   // SOURCE GROUPS
-  // Egress ports update one bank and the ingress ports, protocol and compression the
+  // The egress ports update one bank and the ingress ports, protocol and compression the
   // other. A counter reads as the sum of its two halves.
-  logic [ NUM_EGRESS-1:0] egress_push;
-  vl_t  [ NUM_EGRESS-1:0] egress_vl;
-  logic [  NUM_OTHER-1:0] other_push;
-  vl_t  [  NUM_OTHER-1:0] other_vl;
-  logic [NUM_SOURCES-1:0] source_push;
+  logic                 egress_push;
+  logic [NUM_OTHER-1:0] other_push;
+  vl_t  [NUM_OTHER-1:0] other_vl;
 
-  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source
-    assign source_push[s] = i_drop[s].valid && i_drop[s].vl_known;
-  end
+  assign egress_push = i_drop[SRC_EGRESS].valid && i_drop[SRC_EGRESS].vl_known;
 
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_group
-    if (s >= NUM_PORTS && s < NUM_PORTS + NUM_EGRESS) begin : g_egress
-      assign egress_push[s-NUM_PORTS] = source_push[s];
-      assign egress_vl[s-NUM_PORTS]   = i_drop[s].vl_idx;
-    end else if (s < NUM_PORTS) begin : g_ingress
-      assign other_push[s] = source_push[s];
+    if (s < SRC_EGRESS) begin : g_ingress
+      assign other_push[s] = i_drop[s].valid && i_drop[s].vl_known;
       assign other_vl[s]   = i_drop[s].vl_idx;
-    end else begin : g_engine
-      assign other_push[s-NUM_EGRESS] = source_push[s];
-      assign other_vl[s-NUM_EGRESS]   = i_drop[s].vl_idx;
+    end else if (s > SRC_EGRESS) begin : g_engine
+      assign other_push[s-1] = i_drop[s].valid && i_drop[s].vl_known;
+      assign other_vl[s-1]   = i_drop[s].vl_idx;
     end
   end
 
   // UPDATE QUEUES
   logic egress_pop;
+  logic egress_full;
   logic egress_empty;
   vl_t  egress_head;
   logic other_pop;
@@ -74,16 +72,17 @@ module fl_regs_link_drops
 
   /* verilator lint_off PINCONNECTEMPTY */
   // The occupancy is not needed; overflow is caught by assertion.
-  fl_regs_drop_queue #(
-      .NUM_INPUTS(NUM_EGRESS),
-      .ROWS      (EGRESS_ROWS)
+  fl_fifo #(
+      .DEPTH(EGRESS_DEPTH),
+      .WIDTH(VL_IDX_W)
   ) u_egress_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (egress_push),
-      .i_data (egress_vl),
+      .i_data (i_drop[SRC_EGRESS].vl_idx),
       .i_pop  (egress_pop),
-      .o_head (egress_head),
+      .o_data (egress_head),
+      .o_full (egress_full),
       .o_empty(egress_empty),
       .o_count()
   );
@@ -123,7 +122,9 @@ module fl_regs_link_drops
 
   // REGISTER ACCESS
   // An access is held until the egress queue is empty and then goes to both banks
-  // together. It never takes an egress slot, so it cannot make that queue grow.
+  // together. It never takes an egress slot from a queued update. While it waits, the
+  // egress ports are held from offering new releases, so the queue empties within a
+  // few cycles.
   logic access_pending_r;
   logic access_clear_r;
   vl_t  access_index_r;
@@ -144,6 +145,8 @@ module fl_regs_link_drops
       access_pending_r <= access_request && !access_issue;
     end
   end
+
+  assign o_rel_hold = access_pending_r;
 
   always_ff @(posedge i_clk) begin
     if (i_op_valid) begin
@@ -277,6 +280,10 @@ module fl_regs_link_drops
   a_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_valid |-> !access_pending_r)
   else $error("fl_regs_link_drops: register access while another is pending");
+
+  a_egress_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) egress_push |-> !egress_full)
+  else $error("fl_regs_link_drops: egress update lost, queue full");
 
   a_banks_together :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -2,7 +2,11 @@
 module fl_regs_port_drops
   import fl_pkg::*;
 #(
-    parameter int NUM_SOURCES = 2 * NUM_PORTS + 2
+    // Smaller than the package value only in unit layout runs
+    /* verilator lint_off VARHIDDEN */
+    parameter int NUM_PORTS   = fl_pkg::NUM_PORTS,
+    /* verilator lint_on VARHIDDEN */
+    parameter int NUM_SOURCES = NUM_PORTS + 3
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
@@ -32,7 +36,8 @@ module fl_regs_port_drops
 
     assign source_valid[s] = i_drop[s].valid;
     assign source_known[s]  = i_drop[s].reason != DROP_NONE
-                            && i_drop[s].reason <= DROP_W'(NUM_CODES);
+                            && i_drop[s].reason <= DROP_W'(NUM_CODES)
+                            && 32'(i_drop[s].port) < NUM_PORTS;
     assign counter_index    = COUNTER_W'(i_drop[s].port) * COUNTER_W'(NUM_CODES)
                             + COUNTER_W'(i_drop[s].reason) - 1'b1;
     assign source_hit[s] = counter_vec_t'(source_valid[s] && source_known[s]) << counter_index;
@@ -112,7 +117,7 @@ module fl_regs_port_drops
   end
 
   // READ
-  assign o_rd_data = port_rd_data[i_rd_port];
+  assign o_rd_data = (32'(i_rd_port) < NUM_PORTS) ? port_rd_data[i_rd_port] : '0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
