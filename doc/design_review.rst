@@ -195,3 +195,56 @@ Second reading
        waits one more cluster cycle, and a pending swap's first instant
        joins the guard band.
      - ``top/swap_late_request``
+
+Review of the drop-count change
+-------------------------------
+
+Egress drops are counted when the buffer manager takes the dropped copy's
+release, and a waiting per-link counter access holds back new release
+offers. The change was reviewed in the same way, from the specification and
+the unit contracts only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - C1
+     - 192 one-cell TT frames to all eight ports age at one boundary. A VL
+       at its cell quota of 1 gets a new frame 1,800 ns later. Its aged
+       frame's cell is still charged, because its release waits in the
+       queue, and the new frame is dropped (QUOTA) where the specification
+       said the cells return at once.
+     - major
+     - The specification states that cells and charges return at the
+       release take, with the bound after an aging sweep. The switch model
+       still returns them at the drop (listed).
+     - not covered (listed)
+   * - C2
+     - Software clears a link counter 447 cycles after an aging boundary
+       and later reads counts of drops that happened before the clear.
+     - minor
+     - The specification states that a write clears what has been counted
+       and that later counts, egress drops taken later included, count from
+       zero, and that DROP is set when a drop is counted.
+     - not covered (listed)
+   * - C3
+     - The configuration rule on CYCLE_LEN derived 1,920 cycles from 16-entry
+       release queues and limited per-link accesses during the sweep, which
+       no longer follows from the design.
+     - minor
+     - The rule is derived again from the 768-cycle sweep and the 2,048
+       release takes, and the access limit is removed.
+     - reading
+   * - C4
+     - The egress count delay was bounded only from the release take, which
+       no port shows.
+     - minor
+     - The specification gives the bound from the boundary (2,048 takes,
+       13 cycles per held access) and the order of takes.
+     - ``top/link_drop_read``, ``top/link_drop_burst``
+

@@ -221,7 +221,9 @@ Buffer and quotas
 
 The buffer holds 512 cells of 256 bytes. A frame takes
 ``ceil(L / 256)`` cells (1 to 6), allocated as its bytes arrive. Cells are
-held from allocation until the frame is dropped or sent by its last port.
+held, and counted against the quotas below, from allocation until the frame
+is dropped at ingress or the buffer manager has taken the release of its
+last copy at egress.
 An allocation for a frame of class C from port p on VL v is refused, and the
 frame dropped whole, in this order:
 
@@ -233,7 +235,12 @@ frame dropped whole, in this order:
   TT_RESERVE or fewer.
 
 So a port, VL or class that reaches its quota loses only its own frames. A
-dropped frame's cells return at once.
+frame dropped at ingress returns its cells at once. A copy sent or dropped at
+egress puts a release into its port's release queue (512 entries), and the
+buffer manager takes one release a cycle from the ports in turn. The cells
+of a frame aged at a cluster-cycle boundary therefore return up to about
+2,048 cycles after it when every slot of every port ages at once, and 13
+cycles later for each per-link counter access made meanwhile.
 
 Egress scheduling
 -----------------
@@ -701,6 +708,11 @@ frames, each released by up to eight ports) and they are taken one a cycle,
 so an egress count can trail its drop by that many cycles, and by more while
 register accesses hold releases back.
 
+A clearing write clears what has been counted. A drop counted after the
+write, such as an egress drop whose release is taken later, counts from zero.
+DROP in IRQ_STATUS is set when a drop is counted, so for an egress drop at
+the release take.
+
 An access to a per-link counter waits (``o_pready`` low) until no egress
 update is queued. While it waits, the egress ports offer no new release, so
 the wait is at most 13 cycles longer than an access with nothing queued.
@@ -767,12 +779,10 @@ Software must keep these, and the behaviour is undefined otherwise:
 * TT instants keep out of ``[correction point, correction point + Π + 320 ns]`` and
   lie at least 64 cycles plus the frame's receive time after the slot's
   receive-window close;
-* CYCLE_LEN is at least 5 us, because the aging sweep at a cluster-cycle
-  boundary takes up to about 1,920 cycles when every slot of every port
-  ages at once (three cycles a slot per port, and one release a cycle for
-  all ports together). A per-link counter access holds releases back for up
-  to 13 cycles, so software makes at most 15 such accesses in the first
-  2,125 cycles of a cluster cycle;
+* CYCLE_LEN is at least 5 us, so the releases of the aging sweep at a
+  cluster-cycle boundary (three cycles a slot, 768 cycles on every port at
+  once, and up to 2,048 releases taken one a cycle) are taken well inside
+  the cluster cycle;
 * every PCF VL has class RC and its own policer;
 * CA_TIMEOUT is shorter than LOSS_CYCLES x CYCLE_LEN, so a node that
   aligned alone loses sync only after every SM waiting on its round has

@@ -58,10 +58,6 @@ Missed targets and features not yet built
    * - gate-level run
      - ``make gls`` is not built. The synthesized netlist has not been
        simulated, from X in Icarus or otherwise.
-   * - 32-bit counter saturation
-     - No test reaches all ones in a drop counter, because a 32-bit count
-       cannot be reached in simulation without a test hook, and the
-       saturation logic has no proof.
    * - protocol array over the memory limit
      - ``data_r`` in the permanence queue's order set is an unpacked array of
        7,232 bits, so synthesis still runs with ``--no-implicit-memories``,
@@ -97,13 +93,27 @@ Weaknesses
      - An APB access to a per-link drop counter waits until no egress update
        is queued and holds new release offers back meanwhile, so it waits at
        most 13 cycles longer than on an idle core (18 cycles measured by
-       ``top/link_drop_read`` during an aging sweep). Each such access during
-       the aging sweep at a cluster-cycle boundary lengthens the sweep by up
-       to 13 cycles, which the configuration rules bound.
+       ``top/link_drop_read`` during an aging sweep). Each such access delays
+       the buffer manager's release takes, and so cell return, by up to 13
+       cycles.
    * - egress drop count delay
      - An egress drop is counted when the buffer manager takes the frame's
        release. After the worst aging burst up to 4,096 releases wait, so an
        egress count can show up to about 4,096 cycles after its drop.
+   * - ingress latency margin
+     - One lookup and one check are outstanding per port. The staging FIFO
+       covers about 20 cycles of lookup or check latency at the MAC contract;
+       the forwarding unit answers in 3 and 5.
+   * - cell return after an egress drop
+     - Cells and quota charges of a copy dropped at egress return when the
+       buffer manager takes its release, up to about 2,048 cycles after an
+       aging sweep (as the specification states). The switch model returns
+       them at the drop, so it is stricter than the specification there, and
+       no test in the suite sends into that window. A probe that did (a VL
+       at its cell quota receiving a frame 1,800 ns after 192 frames aged)
+       saw the new frame dropped as QUOTA where the model accepted it, and a
+       probe that cleared a link counter 447 cycles after the boundary read
+       the later egress counts, as the specification now allows.
    * - per-port drop counters
      - Kept in flops (4,608 bits, about 58,000 cells in ``make synth``)
        because several increments can meet in one cycle. A RAM would need
