@@ -9,7 +9,18 @@ and it is reported as a known failure. Every other test must pass.
 Failing tests
 -------------
 
-No test fails at present.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - reason
+   * - ``top/engine_drops``
+     - PQ_FULL and NO_PROCESS drops are counted in the per-port counters and
+       set DROP, but they never reach the VL's per-link counter, which the
+       specification requires for every reason but 1 to 4. The PCF record
+       that ingress hands to the synchronization engine carries no VL index,
+       so the engine reports its drops without one.
 
 Missed targets and features not yet built
 -----------------------------------------
