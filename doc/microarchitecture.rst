@@ -159,6 +159,28 @@ order and hands INs and CAs from SM-kind VLs to ``fl_compress`` when the role
 is CM. Compressed PCFs come back as pulses before their compression point: with
 Tco at its 512 ns minimum, at least 128 ns before it. All dispatch is done by ``fl_protocol``.
 
+Records wait in ``fl_prot_order``, an ordered set in flops that releases one
+entry a cycle in key order. Its key, data and order arrays are packed, so
+synthesis keeps them as registers and infers no memory from them. The
+compression sorter is a pipelined odd-even merge network with one
+compare-exchange level per stage. Its stages have no enable, because the
+library has no enable flop and an idle feed of all ones already holds the
+network still.
+
+Both units take parameters so that they can be laid out alone at a reduced
+size. The switch uses the defaults.
+
+===========  ===========  =======  =================  ===============================
+module       parameter    default  range              meaning
+===========  ===========  =======  =================  ===============================
+fl_protocol  PERMQ_DEPTH  32       1 to 63            records in the permanence queue
+fl_protocol  CMPQ_DEPTH   8        1 or more          compressed PCFs waiting for tcp
+fl_compress  NUM_PTS      32       power of 2, 2..32  points one process can hold
+===========  ===========  =======  =================  ===============================
+
+A process must never collect more than ``NUM_PTS`` points, so a netlist with
+``NUM_PTS`` below 32 is for layout only and does not meet the specification.
+
 Clock commands
 --------------
 

@@ -21,8 +21,8 @@ module fl_prot_permq_props
   input logic [N-1:0]                       order_valid,
   input logic [N-1:0]                       order_used,
   input logic [N-1:0]                       order_late,
-  input logic [N-1:0]                       order_before[N],
-  input logic [ITEM_W-1:0]                  order_data[N]
+  input logic [N-1:0][N-1:0]                order_before,
+  input logic [N-1:0][ITEM_W-1:0]           order_data
 );
 
   // RECORDS HELD

@@ -1,5 +1,6 @@
 // Pipelined odd-even merge sorting network, one compare-exchange level per stage.
 module fl_cmp_sorter #(
+    // NUM must be a power of two
     parameter  int NUM     = 32,
     parameter  int WIDTH   = 32,
     parameter  int TAG_W   = 1,
@@ -62,13 +63,22 @@ module fl_cmp_sorter #(
         ((elem & ~(2 * span - 1)) == ((elem + gap) & ~(2 * span - 1)));
   endfunction
 
-  // Stage registers are packed so that synthesis sees flops, not a memory
-  logic [  LEVELS:0]                       valid_r;
-  logic [  LEVELS:0][  NUM-1:0][WIDTH-1:0] data_r;
-  logic [  LEVELS:0][TAG_W-1:0]            tag_r;
-  logic [LEVELS-1:0][  NUM-1:0][WIDTH-1:0] level_out;
+  function automatic logic [NUM-1:0] low_mask(int span, int gap);
+    logic [NUM-1:0] mask;
+    for (int elem = 0; elem < NUM; elem++) begin
+      mask[elem] = is_low(span, gap, elem);
+    end
+    return mask;
+  endfunction
 
-  // VALID PIPELINE
+  // STAGES
+  // Stage registers are packed so that synthesis sees flops, not a memory.
+  // They load every cycle without an enable, which would cost a mux per flop
+  // in this library. The idle feed is all ones, so an idle network holds still.
+  logic [LEVELS:0]                       valid_r;
+  logic [LEVELS:0][  NUM-1:0][WIDTH-1:0] data_r;
+  logic [LEVELS:0][TAG_W-1:0]            tag_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
@@ -77,29 +87,38 @@ module fl_cmp_sorter #(
     end
   end
 
-  // STAGE REGISTERS
   always_ff @(posedge i_clk) begin
-    data_r <= {level_out, i_data};
-    tag_r  <= {tag_r[LEVELS-1:0], i_tag};
+    data_r[0] <= i_data;
+    tag_r[0]  <= i_tag;
   end
 
   // COMPARE-EXCHANGE LEVELS
+  // Each level is written as its own loop. One assignment of the whole stage
+  // array, as in {levels, i_data}, ran some 80 times slower in Verilator.
   for (genvar lv = 0; lv < LEVELS; lv++) begin : g_level
-    localparam int SPAN = level_span(lv);
     localparam int DIST = level_dist(lv);
+    localparam logic [NUM-1:0] LOW = low_mask(level_span(lv), DIST);
+    localparam logic [NUM-1:0] PAIRED = LOW | (LOW << DIST);
 
-    logic [NUM-1:0] swap;
+    always_ff @(posedge i_clk) begin
+      tag_r[lv+1] <= tag_r[lv];
 
-    for (genvar e = 0; e < NUM; e++) begin : g_elem
-      if (is_low(SPAN, DIST, e)) begin : g_low
-        assign swap[e] = data_r[lv][e] > data_r[lv][e+DIST];
-        assign level_out[lv][e] = swap[e] ? data_r[lv][e+DIST] : data_r[lv][e];
-      end else if (is_low(SPAN, DIST, e - DIST)) begin : g_high
-        assign swap[e] = 1'b0;
-        assign level_out[lv][e] = swap[e-DIST] ? data_r[lv][e-DIST] : data_r[lv][e];
-      end else begin : g_pass
-        assign swap[e] = 1'b0;
-        assign level_out[lv][e] = data_r[lv][e];
+      for (int e = 0; e + DIST < NUM; e++) begin
+        if (LOW[e]) begin
+          if (data_r[lv][e] > data_r[lv][e+DIST]) begin
+            data_r[lv+1][e]      <= data_r[lv][e+DIST];
+            data_r[lv+1][e+DIST] <= data_r[lv][e];
+          end else begin
+            data_r[lv+1][e]      <= data_r[lv][e];
+            data_r[lv+1][e+DIST] <= data_r[lv][e+DIST];
+          end
+        end
+      end
+
+      for (int e = 0; e < NUM; e++) begin
+        if (!PAIRED[e]) begin
+          data_r[lv+1][e] <= data_r[lv][e];
+        end
       end
     end
   end

@@ -1,7 +1,12 @@
 // Compression engine of the compression master.
 module fl_compress
   import fl_pkg::*;
-(
+#(
+    // Points a process can hold, a power of two from 2 to NUM_SM because of the
+    // sorting network. A process must never collect more points than this, so
+    // values below NUM_SM are only for layout trials of the unit alone.
+    parameter int NUM_PTS = NUM_SM
+) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // the unit reads only its own fields of the shared configuration
@@ -23,7 +28,6 @@ module fl_compress
   // end + PERM_LAG_NS + CLOSE_MARGIN_NS, so the pulse follows that cycle by at
   // most 27 cycles, against the 81 that TCO_MIN_NS leaves before tcp.
 
-  localparam int NUM_PTS = NUM_SM;
   localparam int PT_IDX_W = $clog2(NUM_PTS);
   localparam int OFS_W = 32;  // point offset from tp1, 2^-8 ns
   localparam int OFS_LSB = FRAC_W - 8;

@@ -30,25 +30,26 @@ module fl_prot_order
   // before_r[i][j] is set when entry j goes ahead of entry i. Both directions
   // are written when an entry is placed, so the relation among valid entries is
   // a total order and the minimum is the one valid entry with no valid entry
-  // ahead of it. Markers are the entries with late_r set.
-  logic [    N-1:0] valid_r;
-  logic [    N-1:0] due_r;
-  logic [    N-1:0] late_r;
-  logic [KEY_W-1:0] key_r         [N];
-  logic [   DW-1:0] data_r        [N];
-  logic [    N-1:0] before_r      [N];
-  logic [KEY_W-1:0] threshold_r;
-  logic [   CW-1:0] count_r;
+  // ahead of it. Markers are the entries with late_r set. The arrays are
+  // packed to keep synthesis from inferring a memory from them.
+  logic [    N-1:0]            valid_r;
+  logic [    N-1:0]            due_r;
+  logic [    N-1:0]            late_r;
+  logic [    N-1:0][KEY_W-1:0] key_r;
+  logic [    N-1:0][   DW-1:0] data_r;
+  logic [    N-1:0][    N-1:0] before_r;
+  logic [KEY_W-1:0]            threshold_r;
+  logic [   CW-1:0]            count_r;
 
   // PLACEMENT STAGE
   // A new entry is written to its slot at once but joins the order one cycle
   // later, so the 33 key compares start from registers.
-  logic             stage_valid_r;
-  logic [   IW-1:0] stage_slot_r;
-  logic [KEY_W-1:0] stage_key_r;
-  logic             stage_late_r;
-  logic [    N-1:0] stage_mask;
-  logic [    N-1:0] used;
+  logic                        stage_valid_r;
+  logic [   IW-1:0]            stage_slot_r;
+  logic [KEY_W-1:0]            stage_key_r;
+  logic                        stage_late_r;
+  logic [    N-1:0]            stage_mask;
+  logic [    N-1:0]            used;
 
   assign stage_mask = stage_valid_r ? (N'(1) << stage_slot_r) : '0;
   assign used       = valid_r | stage_mask;

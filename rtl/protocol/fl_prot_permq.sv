@@ -2,7 +2,9 @@
 module fl_prot_permq
   import fl_pkg::*;
   import fl_prot_base_pkg::*;
-(
+#(
+    parameter int PERMQ_DEPTH = PQ_DEPTH  // records, 1..63
+) (
     input logic     i_clk,
     input logic     i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // shared configuration bundle, only a few fields are read here
@@ -40,7 +42,8 @@ module fl_prot_permq
 );
 
   localparam int ITEM_W = $bits(fl_prot_item_t);
-  localparam int ORDER_CW = $clog2(ORDER_DEPTH + 1);
+  localparam int ORDER_N = PERMQ_DEPTH + 1;  // records plus the correction marker
+  localparam int ORDER_CW = $clog2(ORDER_N + 1);
   localparam logic [KEY_W-1:0] LAG = KEY_W'(PERM_LAG_NS) << FRAC_W;
 
   logic cm;
@@ -180,7 +183,7 @@ module fl_prot_permq
   logic                               rec_out;
   logic                               order_ready;
 
-  assign full    = (rec_count_r >= PQ_CNT_W'(PQ_DEPTH))
+  assign full    = (rec_count_r >= PQ_CNT_W'(PERMQ_DEPTH))
       || (port_count_r[p2_item_r.port] >= i_cfg.pq_port_limit);
   assign drop = p2_valid_r && full;
   assign rec_ins = p2_valid_r && !full;
@@ -224,7 +227,7 @@ module fl_prot_permq
   end
 
   fl_prot_order #(
-      .N (ORDER_DEPTH),
+      .N (ORDER_N),
       .DW(ITEM_W)
   ) u_order (
       .i_clk      (i_clk),
@@ -300,7 +303,7 @@ module fl_prot_permq
   else $error("fl_prot_permq: more than one port taken, or ready without valid");
   a_queue_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rec_count_r <= PQ_CNT_W'(PQ_DEPTH) && ORDER_CW'(rec_count_r) <= order_count + ORDER_CW'(rec_out))
+    rec_count_r <= PQ_CNT_W'(PERMQ_DEPTH) && ORDER_CW'(rec_count_r) <= order_count + ORDER_CW'(rec_out))
   else $error("fl_prot_permq: queue count above its depth");
   a_insert :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

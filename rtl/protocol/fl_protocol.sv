@@ -2,7 +2,12 @@
 module fl_protocol
   import fl_pkg::*;
   import fl_prot_base_pkg::*;
-(
+#(
+    // Smaller depths are for layout trials of the unit alone. PERMQ_DEPTH must
+    // lie in 1..63 to fit the PQ_CNT_W counters and the port limit register.
+    parameter int PERMQ_DEPTH = PQ_DEPTH,  // records in the permanence queue
+    parameter int CMPQ_DEPTH  = CMP_DEPTH  // compressed PCFs waiting for tcp, at least 1
+) (
     input logic    i_clk,
     input logic    i_rst_n,
     input fl_cfg_t i_cfg,
@@ -53,7 +58,7 @@ module fl_protocol
 );
 
   localparam int ITEM_W = $bits(fl_prot_item_t);
-  localparam int CMP_CW = $clog2(CMP_DEPTH + 2);
+  localparam int CMP_CW = $clog2(CMPQ_DEPTH + 2);
 
   logic cm;
 
@@ -129,7 +134,9 @@ module fl_protocol
   logic           [KEY_W-1:0] perm_rel_key;
   fl_prot_item_t              perm_rel_item;
 
-  fl_prot_permq u_permq (
+  fl_prot_permq #(
+      .PERMQ_DEPTH(PERMQ_DEPTH)
+  ) u_permq (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_cfg         (i_cfg),
@@ -183,7 +190,7 @@ module fl_protocol
   end
 
   fl_prot_order #(
-      .N (CMP_DEPTH + 1),
+      .N (CMPQ_DEPTH + 1),
       .DW(ITEM_W)
   ) u_cmp_order (
       .i_clk      (i_clk),
@@ -353,7 +360,7 @@ module fl_protocol
     i_cmp_valid && active && cm |-> cmp_order_ready)
   else $error("fl_protocol: no room for a compressed PCF");
   a_cmp_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmp_count <= CMP_CW'(CMP_DEPTH + 1))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmp_count <= CMP_CW'(CMPQ_DEPTH + 1))
   else $error("fl_protocol: compressed PCF set over its depth");
   a_state_encoding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_state <= 3'(PST_STABLE))
