@@ -11,10 +11,23 @@ SEED       ?= 1
 RTL_F      := rtl/fl_tte.f
 RTL_SRC    := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f rtl/*/*.f)
 
-# Simulation builds: assertions on, X and initial values randomized per seed
-VSIM_FLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+# Simulation builds: assertions on, X and initial values randomized per seed, line and
+# cover-point coverage written by every test. COVERAGE=0 builds without it, and needs a
+# build folder of its own because the binaries are not rebuilt when it changes.
+COVERAGE   ?= 1
+COVER_SV   := $(sort $(wildcard dv/coverage/*.sv))
+VSIM_COVER := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user dv/coverage/coverage.vlt $(COVER_SV))
+VSIM_BASE  := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -O2 -CFLAGS -std=c++17 \
               -Irtl -Idv/tb -Idv/model
+VSIM_FLAGS := $(VSIM_BASE) $(VSIM_COVER)
+
+# The cluster bench is built without coverage unless CLUSTER_COVERAGE=1. Coverage nearly
+# doubles its CPU time (cluster/cold_start 181 to 332 CPU-s), which two-core CI cannot
+# afford, and the cluster tests add under one point to the unit and top-level figures.
+CLUSTER_COVERAGE ?= 0
+CLUSTER_FLAGS    := $(VSIM_BASE) $(if $(filter 1,$(CLUSTER_COVERAGE)),$(VSIM_COVER))
+COVER_SUITES     := bufmgr compress protocol top $(if $(filter 1,$(CLUSTER_COVERAGE)),cluster)
 
 # C++ OPTIMIZATION
 # Run-once code (constructors, Syms, initial blocks) is built at -O0, because at
@@ -70,7 +83,7 @@ top: $(BUILD)/top/Vtb_top
 CLUSTER_SV := $(sort $(wildcard dv/cluster/*.sv))
 $(BUILD)/cluster/Vtb_cluster: $(RTL_SRC) $(CLUSTER_SV) $(MODEL_C) $(wildcard dv/model/*.h dv/cluster/*.c)
 	mkdir -p $(@D)
-	$(VERILATOR) $(VSIM_FLAGS) --Mdir $(@D) --top-module tb_cluster -o Vtb_cluster \
+	$(VERILATOR) $(CLUSTER_FLAGS) --Mdir $(@D) --top-module tb_cluster -o Vtb_cluster \
 	  -f $(RTL_F) $(CLUSTER_SV) $(MODEL_C) $(wildcard dv/cluster/*.c)
 	$(VSIM_CXX)
 
@@ -79,6 +92,21 @@ cluster: $(BUILD)/cluster/Vtb_cluster
 # TESTS
 test: unit top cluster
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(NPROC) --seed $(SEED)
+
+# COVERAGE
+# Merges the coverage files that dv/run_tests.py leaves for each test and checks the
+# figures and cover points. COVER_DAT can name the files of another run.
+COVER_DAT  ?= $(BUILD)/coverage/tests
+$(UNIT_BINS) $(BUILD)/top/Vtb_top $(BUILD)/cluster/Vtb_cluster: $(COVER_SV) dv/coverage/coverage.vlt
+
+.PHONY: coverage coverage-report
+coverage: test
+	$(PYTHON) dv/coverage/report.py --dat $(COVER_DAT) --out $(BUILD)/coverage \
+	  $(addprefix --suite ,$(COVER_SUITES))
+
+coverage-report:
+	$(PYTHON) dv/coverage/report.py --dat $(COVER_DAT) --out $(BUILD)/coverage \
+	  $(addprefix --suite ,$(COVER_SUITES))
 
 # PROTOCOL MODELS (outside CI; Debian package rumur)
 MODELS     := coldstart bufown

@@ -47,6 +47,11 @@ def known_failures(path):
         return set(KNOWN_ROW.findall(handle.read()))
 
 
+# Every test writes its own coverage file, which make coverage merges
+def coverage_file(build, suite, name):
+    return os.path.join(build, "coverage", "tests", suite, name + ".dat")
+
+
 def read_record(path):
     try:
         with open(path) as handle:
@@ -61,8 +66,12 @@ def run_one(build, suite, name, args, seed, timeout):
     logdir = os.path.join(build, "logs", suite)
     os.makedirs(logdir, exist_ok=True)
     log = os.path.join(logdir, name + ".log")
+    coverage = coverage_file(build, suite, name)
+    os.makedirs(os.path.dirname(coverage), exist_ok=True)
+    if os.path.exists(coverage):
+        os.remove(coverage)
     cmd = [binary, "+test=" + name, "+seed=%d" % seed, "+verilator+seed+%d" % seed,
-           "+verilator+rand+reset+2"] + args
+           "+verilator+rand+reset+2", "+verilator+coverage+file+" + coverage] + args
     start = time.monotonic()
     with open(log, "w") as handle:
         handle.write(" ".join(cmd) + "\n")

@@ -1,0 +1,274 @@
+Verification
+============
+
+The design is checked by three kinds of testbench, all in SystemVerilog and
+all run by ``make test`` through ``dv/run_tests.py``:
+
+* unit testbenches for the buffer manager, the compression engine and the
+  protocol engine (``dv/unit``), each with its own model;
+* the top-level testbench (``dv/tb``), one switch with MAC and APB
+  bus-functional models and the C reference model over DPI;
+* the cluster testbench (``dv/cluster``), six switches over a link model,
+  with the per-node synchronizer model.
+
+Expected values come from the models, never from the design. Every test
+runs with assertions on and from a random initial state.
+
+Coverage
+--------
+
+Coverage is taken from the same binaries and runs as the tests, so that CI
+does not build or run anything twice. Every simulation binary is built with
+``--coverage-line --coverage-user`` (toggle coverage is not used), and the
+cover-point files in ``dv/coverage`` are compiled into every build.
+``dv/coverage/coverage.vlt`` turns coverage off for the testbench and model
+files, which are not measured. ``make COVERAGE=0`` builds without coverage,
+in a build folder of its own, for timing runs.
+``dv/run_tests.py`` gives each test its own file,
+``<build>/coverage/tests/<suite>/<test>.dat``, and removes the old one before
+the test starts.
+
+``make coverage`` runs the tests and then ``dv/coverage/report.py``, which
+merges the files with ``verilator_coverage --write``, writes an annotated
+copy of the sources with ``--annotate`` and checks the result.
+``make coverage-report`` only merges and checks, and ``COVER_DAT`` can point
+it at the files of another run.
+
+We count Verilator's coverage points in ``rtl/`` only. A point is one source
+location, and it is hit when any instance reached it in any test. The figures
+are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - figure
+     - points counted
+   * - lines
+     - every ``line`` point (statement blocks and case arms)
+   * - branches
+     - every ``branch`` point (both arms of each ``if`` and ``?:``) and every
+       case arm
+
+The target is 90 % of lines and 90 % of branches, over the whole RTL after
+exclusions. Per-file figures are printed but not checked.
+
+The target fails when:
+
+* a test in a test list has no coverage file (a listed known failure is
+  reported but allowed);
+* a line of the merged file cannot be parsed;
+* a point has no source line, or an exclusion matches no point;
+* a figure is under 90 %;
+* a cover point is missed, or is declared but not found in the merged file.
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in modules that are bound
+into the RTL by ``bind``. Each is named ``c_<point>`` and reported by that
+name, hit when any instance hit it. Where a point needs an internal signal,
+the bind connects it by hierarchical name, so a renamed register breaks the
+build rather than the point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - group
+     - bound into
+     - points
+   * - drop reasons
+     - ``fl_regs``
+     - ``c_drop_<reason>`` for each of the 18 reasons, seen on any drop
+       source at the counters
+   * - protocol states
+     - ``fl_protocol``
+     - ``c_<role>_<state>`` for every state that the role can take (SM 6,
+       SC 4, CM 5)
+   * - protocol transitions
+     - ``fl_protocol``
+     - ``c_<role>_<from>_to_<to>`` for every transition of the state
+       machine in the specification (SM 15, SC 6, CM 8), and
+       ``c_<role>_to_disabled``
+   * - integrity modes
+     - ``fl_protocol``
+     - ``c_<role>_standard_synced`` and ``c_<role>_high_synced``, the role in
+       SYNC or STABLE in each mode
+   * - compression
+     - ``fl_compress``
+     - ``c_cmp_k1`` to ``c_cmp_k32``, a process closing with k points, and
+       ``c_cmp_f0`` to ``c_cmp_f2``
+   * - queues and buffers
+     - each owner
+     - ``c_full_<queue>`` for the ingress staging RAM, VL, word, write,
+       frame and store FIFOs, the cell buffer, the quota update FIFO, the
+       drop and release job FIFOs, the egress PCF queues and release queues,
+       the permanence queue and its per-port limit, the compressed-PCF
+       queue, the four compression processes and both drop counter queues
+   * - schedule swap
+     - ``fl_egr_port``
+     - ``c_swap``, ``c_swap_tt_in_slot`` (a TT frame waits in a slot when the
+       active bank changes) and ``c_swap_tt_on_wire`` (a TT frame is being
+       sent)
+   * - corner cases
+     - ``fl_compress``, ``fl_ingress``, ``fl_regs``
+     - ``c_cmp_window_edge``, ``c_cmp_adjacent_cycles``,
+       ``c_cmp_adjacent_wrap``, ``c_cycle_wrap``, ``c_tc_beyond_dmax``, and
+       the swap points above
+
+A record is on an observation-window edge when its distance from tp1 of a
+live process with the same type, cycle and cluster time is exactly a whole
+number of windows (up to f + 1). Processes are adjacent when two live
+processes hold cycles c and c + 1, and ``c_cmp_adjacent_wrap`` needs c + 1
+to have wrapped to 0.
+
+Exclusions
+----------
+
+Every exclusion is a line of ``dv/coverage/exclusions.txt`` with the file,
+a piece of the source line that it matches and the reason. Matching by
+source text keeps the rule in place when lines move. A rule that matches no
+point fails the target, so a stale rule is removed with the code it
+covered.
+
+We exclude only code that is not design logic or that Verilator cannot
+count:
+
+* the assertion section of each module (its ``ifndef SYNTHESIS`` block),
+  whose failure arms run only when a check fails;
+* functions that are only called with constant arguments, which Verilator
+  folds at elaboration, so their points read zero however often the logic
+  is used.
+
+A rule on a line that opens a function, a task or an ``ifndef`` covers the
+whole block. Default arms that the state encoding cannot reach would also
+qualify, but none is excluded yet.
+
+Anything else that is not hit needs a test, or is listed in the known
+issues.
+
+Known misses
+------------
+
+``report.py`` reads the first table of the known issues by the same rule as
+``dv/run_tests.py``. A row named ``coverage/<point>`` lets that point be
+missed, and ``coverage/line`` or ``coverage/branch`` lets a figure be under
+target. The miss is still printed. A test listed there as a known failure may
+have no coverage file.
+
+Results
+-------
+
+The figures below come from the unit suites, the top-level suite,
+``cluster/cold_start`` and ``cluster/exp5``, run with ``dv/run_tests.py`` and
+merged with ``make coverage-report``. The other 14 cluster tests were not
+run with coverage, so the target itself still fails on their missing files.
+``top/link_drop_burst`` is a known failure and writes no file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - run
+     - lines
+     - branches
+     - cover points
+   * - units, top level, ``cluster/cold_start``, ``cluster/exp5``
+     - 98.2 % (655 of 667)
+     - 97.7 % (1,070 of 1,095)
+     - 108 of 132
+
+337 points are excluded by 28 rules. The 32 unhit points are mostly the
+packing paths of the egress release queue, which run only with a deep
+release backlog, arms of the TT service and aging sweep, saturation arms of
+counters, and two default arms that the encoding may not reach
+(``fl_prot_fsm`` and ``fl_ing_write``). The case arms of ``class_slot`` in
+``fl_buf_quota`` read zero although all three classes pass through it,
+which looks like the same Verilator behaviour as for constant functions. It
+is not excluded.
+
+The missed cover points, and the kind of test that would hit each:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - points
+     - test that would hit them
+   * - ``c_sm_to_disabled``, ``c_sc_to_disabled``, ``c_cm_to_disabled``
+     - clear ENGINE_EN of a synchronized node of each role (protocol unit)
+   * - ``c_cm_sync_to_integrate``, ``c_cm_stable_to_sync``,
+       ``c_sc_stable_to_sync``
+     - sync loss or a weak cycle after the node has reached SYNC or STABLE,
+       as ``protocol/sync_loss`` and ``protocol/weak_loss_*`` do for other
+       states
+   * - ``c_sm_sync_to_cold_start``
+     - a clique seen by a standard SM before it reaches STABLE
+   * - ``c_sm_cold_start_to_sync``
+     - an SM that times out into COLD_START while the cluster runs and then
+       integrates on a compressed IN (``cluster/staggered_power_up`` may)
+   * - ``c_sc_high_synced``
+     - an SC in high-integrity mode
+   * - ``c_drop_no_process``, ``c_drop_pq_full``
+     - a top-level CM given more asynchronous PCFs than four processes, and
+       one port sending more PCFs than PQ_PORT_LIMIT inside the permanence
+       delay (both are hit in the unit testbenches, not at the top level)
+   * - ``c_full_link_drops_egress``, ``c_full_egress_release``
+     - TT aging drops on all ports at one boundary, which is what
+       ``top/link_drop_burst`` does before it stops on the overflow
+   * - ``c_full_link_drops_other``
+     - ingress drops on all eight ports at line rate with protocol and
+       compression drops in the same cycles
+   * - ``c_full_ingress_stage``, ``c_full_ingress_words``,
+       ``c_full_ingress_frames``, ``c_full_ingress_store``,
+       ``c_full_ingress_vl``
+     - a MAC model that breaks the inter-frame gap for a burst, or a long
+       stall of the buffer writes. The staging RAM is sized for the MAC
+       contract, so the first may be unreachable.
+   * - ``c_full_pcf_queue``, ``c_full_compressed_queue``
+     - engine PCFs dispatched to a port held by ``tready`` low, and several
+       compressed PCFs due in the same cycles
+   * - ``c_full_drop_jobs``, ``c_full_release_jobs``,
+       ``c_full_quota_updates``
+     - drops and releases on all ports in the same cycles (buffer manager
+       unit, random)
+
+Simulation cost
+---------------
+
+Coverage roughly doubles the simulation time. CPU time was measured with
+``dv/run_tests.py`` on a machine with a load of about 18 on 8 cores, so the
+figures are rough:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - test
+     - without (cpu-s)
+     - with (cpu-s)
+     - increase
+   * - ``top/flood``
+     - 3.9
+     - 8.6
+     - 120 %
+   * - ``protocol/sm_coldstart``, ``sync_loss``, ``hi_reintegrate``
+     - 1.35
+     - 2.15
+     - 60 %
+   * - ``cluster/cold_start``
+     - 181.0
+     - 331.5
+     - 83 %
+   * - ``cluster/exp5``
+     - not run
+     - 1,630
+     -
+
+The cluster binary of this table still counted the testbench lines. Turning
+that off changed ``top/flood`` little (from 9.5 to 8.6 cpu-s), so the cost
+is in the RTL line counters and the cover points. On the cluster suite, which
+is nearly all of the CI time, this is far above the 20 % that CI can afford.
+The two cluster tests add 0.6 % of lines and no cover point to what the unit
+and top-level suites reach.
