@@ -43,7 +43,7 @@ UNITS      := bufmgr compress protocol
 .PHONY: all ci lint elab test unit top cluster model clean
 all: ci
 
-ci: lint elab test mutants-ci
+ci: lint elab test coverage mutants-ci formal-ci
 
 # LINT
 lint:

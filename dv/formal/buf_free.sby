@@ -7,7 +7,7 @@ prove: mode prove
 prove: depth 3
 cover: mode cover
 cover: depth 20
-timeout 300
+timeout 3600
 
 [engines]
 prove: smtbmc bitwuzla

@@ -8,7 +8,8 @@ prove: depth 2
 cover: mode cover
 cover: depth 10
 cover: vcd off
-timeout 300
+# The cover task needs about 290 s of CPU to reach step 9, and the prove task 180 s.
+timeout 3600
 
 [engines]
 prove: smtbmc bitwuzla

@@ -100,6 +100,9 @@ module fl_buf_release_props
   // TOKENS
   // A busy cell is held by exactly one stage: the commit register, its
   // reference count, the metadata read after the last release, or a chain job.
+  // Only the head is tracked. The links behind it are written by fl_buf_quota,
+  // so following a chain would need the quota, free list and release units
+  // together with their 512-entry RAMs, which this harness leaves out.
   logic       c1_token;
   logic       ref_token;
   logic       read_token;

@@ -7,7 +7,7 @@ cover_d4 d4 cover
 prove: mode prove
 cover: mode cover
 cover: depth 12
-timeout 300
+timeout 3600
 
 [engines]
 prove: abc pdr

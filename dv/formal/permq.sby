@@ -7,7 +7,7 @@ prove: mode prove
 prove: depth 3
 cover: mode cover
 cover: depth 16
-timeout 300
+timeout 3600
 
 [engines]
 smtbmc bitwuzla

@@ -7,7 +7,8 @@ prove: mode prove
 prove: depth 3
 cover: mode cover
 cover: depth 14
-timeout 1800
+# The prove task needs about 330 s of CPU at N 6, the longest of the proofs.
+timeout 3600
 
 [engines]
 prove: smtbmc bitwuzla

@@ -6,7 +6,7 @@ cover
 prove: mode prove
 cover: mode cover
 cover: depth 12
-timeout 300
+timeout 3600
 
 [engines]
 prove: abc pdr

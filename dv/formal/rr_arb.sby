@@ -8,7 +8,7 @@ cover_n9 n9 cover
 prove: mode prove
 cover: mode cover
 cover: depth 16
-timeout 300
+timeout 3600
 
 [engines]
 prove: abc pdr

@@ -1,16 +1,22 @@
 # MUTATION TESTS
-# The mutants of a unit join MUTANT_CI_UNITS once its own tests pass.
-MUTANT_UNITS    ?= compress bufmgr protocol
-MUTANT_CI_UNITS ?= compress bufmgr protocol
-MUTANT_JOBS     ?= 2
+# Each suite gets one shared build holding all of its rows, selected at run time
+# by +mutant=<number>. The builds use -O1, at which a top-level build takes well
+# under half the CPU of -O2 and the tests run as fast.
+MUTANT_UNITS       ?= ingress forward bufmgr egress clock compress protocol regs
+MUTANT_CI_UNITS    ?= $(MUTANT_UNITS)
+MUTANT_JOBS        ?= $(or $(NPROC),2)
+MUTANT_BUILD_JOBS  ?= 2
+MUTANT_OPT         ?= 1
+MUTANT_FLAGS        = --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) \
+                      --build-jobs $(MUTANT_BUILD_JOBS) --opt $(MUTANT_OPT)
 
 .PHONY: mutants mutants-ci mutants-draw
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --record $(MUTANT_UNITS)
+	$(PYTHON) dv/mutants/run.py $(MUTANT_FLAGS) --record $(MUTANT_UNITS)
 
 mutants-ci:
-	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) $(MUTANT_CI_UNITS)
+	$(PYTHON) dv/mutants/run.py $(MUTANT_FLAGS) $(MUTANT_CI_UNITS)
 
 # Adds rows for lines that are gone or no longer build, and keeps every other row.
 mutants-draw:
