@@ -124,6 +124,7 @@ $(BUILD)/model/%.done: dv/model/murphi/%.m
 include dv/mutants/mutants.mk
 include syn/synth.mk
 include syn/pnr.mk
+include syn/gls.mk
 include dv/formal/formal.mk
 
 clean:

@@ -46,15 +46,24 @@ Missed targets and features not yet built
    * - coverage target
      - ``make coverage`` (90 % of lines and branches, the test plan's cover
        points) is not built.
-   * - mutants at the top level
-     - 18 of the 30 drawn mutants belong to units tested at the top level and
-       have not been run. The buffer manager, compression engine and protocol
-       rows run in CI.
-   * - formal proofs in CI
-     - ``make formal`` is not part of ``make ci``. The permanence queue is
-       proved at 8 entries (k-induction, depth 3). At its real 32 entries
-       the base case passes but induction did not finish in 3,000 s. The
-       buffer manager's link chain is left out of the ownership proof.
+   * - mutant waivers and equivalence
+     - All 30 drawn mutants run in ``make mutants-ci``. Two are waived:
+       M05 (the check arbiter held at one pointer is still fair enough for
+       one outstanding check per port, and the order of checks across ports
+       is free) and M29 (the timer's middle word reaches bit 31 only after
+       2.1 s of simulated time). M24 is shown equivalent by a Yosys check
+       that the changed flag has no reader but an assertion
+       (``dv/formal/ing_word_first.ys``), not by eqy, because eqy over the
+       whole ingress unit did not finish in 10 minutes.
+   * - formal proof sizes
+     - ``make formal-ci`` runs in CI. The permanence queue is proved at 8
+       entries (k-induction, depth 3), not at its 32, because induction at
+       32 did not finish in 3,000 s and the order set's pair matrix grows
+       with the square of the depth. The order proof runs at 6 entries and
+       8 data bits. The buffer manager's link chain is left out of the
+       ownership proof, because its links are written by the quota unit
+       and following a chain needs the quota, free list and release units
+       with their 512-entry RAMs together.
    * - place and route
      - ``make pnr`` exists (one config and SDC, each unit alone, a checker
        that fails on any miss or missing report), but no unit has finished
@@ -67,13 +76,12 @@ Missed targets and features not yet built
        reduces them (their port, point or entry counts are package
        constants).
    * - gate-level run
-     - ``make gls`` is not built. The synthesized netlist has not been
-       simulated, from X in Icarus or otherwise.
-   * - protocol array over the memory limit
-     - ``data_r`` in the permanence queue's order set is an unpacked array of
-       7,232 bits, so synthesis still runs with ``--no-implicit-memories``,
-       which also switches off the flow's check for large unmapped arrays.
-       The sorter's arrays are packed.
+     - ``make gls`` passes its RAM model check and the reset-from-X run in
+       Icarus (the six control outputs known for 6,000 cycles after 20 reset
+       cycles, on the previous landing's netlist), but its top-level test
+       (``tt_basic`` under Verilator on the netlist) does not build on a
+       24 GB machine: Verilator was killed at 19.9 GB. So ``make gls``
+       fails. Every gate-level run is zero-delay, without SDF.
    * - precision with rate correction
      - The cluster runs use RATE_LIMIT 0 or the value the cluster testbench
        sets; the rate trim is not measured on its own.

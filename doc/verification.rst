@@ -272,3 +272,20 @@ is in the RTL line counters and the cover points. On the cluster suite, which
 is nearly all of the CI time, this is far above the 20 % that CI can afford.
 The two cluster tests add 0.6 % of lines and no cover point to what the unit
 and top-level suites reach.
+
+Gate level
+----------
+
+We simulate the whole-design netlist from ``make synth`` with functional
+models and no timing, so every gate-level run is zero-delay. Cell models are
+written at run time from the PDK's slow-corner RVT liberty files, and the RAM
+macros use the models in ``dv/gls``, which follow the contract of the
+wrappers in ``rtl/common``. ``make gls-rams`` checks those models against a
+reference. ``make gls-x`` starts Icarus from X, holds ``i_rst_n`` low for 20
+cycles with the MAC streams and APB idle, and requires ``o_rx_tready``,
+``o_tx_tvalid``, ``o_pready``, ``o_pslverr``, ``o_sync_valid`` and ``o_irq``
+to be 0 or 1 for the next 6,000 cycles, which covers the 4,096-cycle table
+sweep. ``make gls-test`` runs ``tt_basic`` with the unchanged top-level
+testbench under Verilator. ``make gls`` runs the three in turn, and a
+missing netlist or tool fails it.
+
