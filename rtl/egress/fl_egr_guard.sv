@@ -74,17 +74,23 @@ module fl_egr_guard
     end
   end
 
+  // The time and end registers of a stage load only while it carries a valid candidate, and
+  // they are never read without one.
   always_ff @(posedge i_clk) begin
-    now_a_r <= CT_W'(i_ctime_ns) + CT_W'(i_margin_ns);
-    if (same_cycle) begin
-      deadline_a_r <= CT_W'(i_next_offset);
-    end else if (following) begin
-      deadline_a_r <= CT_W'(i_cycle_len) + CT_W'(i_next_offset);
-    end else begin
-      deadline_a_r <= '0;
+    if (i_candidate_valid != '0) begin
+      now_a_r <= CT_W'(i_ctime_ns) + CT_W'(i_margin_ns);
+      if (same_cycle) begin
+        deadline_a_r <= CT_W'(i_next_offset);
+      end else if (following) begin
+        deadline_a_r <= CT_W'(i_cycle_len) + CT_W'(i_next_offset);
+      end else begin
+        deadline_a_r <= '0;
+      end
     end
     for (int k = 0; k < NUM_CANDIDATES; k++) begin
-      wt_a_r[k] <= i_candidate_wt16[k][WT_W-1:4];
+      if (i_candidate_valid[k]) begin
+        wt_a_r[k] <= i_candidate_wt16[k][WT_W-1:4];
+      end
     end
   end
 
@@ -111,11 +117,15 @@ module fl_egr_guard
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < NUM_CANDIDATES; k++) begin
-      end_b_r[k] <= now_a_r + CT_W'(wt_a_r[k]);
+      if (valid_a_r[k]) begin
+        end_b_r[k] <= now_a_r + CT_W'(wt_a_r[k]);
+      end
     end
-    deadline_b_r    <= deadline_a_r;
-    deadline_pi_b_r <= {1'b0, deadline_a_r} - (CT_W + 1)'(i_pi);
-    near_b_r        <= (now_a_r <= i_corr_hi);
+    if (valid_a_r != '0) begin
+      deadline_b_r    <= deadline_a_r;
+      deadline_pi_b_r <= {1'b0, deadline_a_r} - (CT_W + 1)'(i_pi);
+      near_b_r        <= (now_a_r <= i_corr_hi);
+    end
   end
 
   // STAGE C: FIT
@@ -127,17 +137,21 @@ module fl_egr_guard
   // from the sample to its end meets that window, because a step after the sample still moves the
   // next instant closer.
   always_comb begin
+    logic spans;
+
+    spans = 1'b0;
+    fit   = '0;
     for (int k = 0; k < NUM_CANDIDATES; k++) begin
-      logic spans;
-      spans = i_corr_en && ((near_b_r && (end_b_r[k] >= i_corr)) || (end_b_r[k] >= i_corr_next));
-      if (inf_b_r) begin
-        fit[k] = 1'b1;
-      end else if (spans) begin
-        fit[k] = !deadline_pi_b_r[CT_W] && (end_b_r[k] <= deadline_pi_b_r[CT_W-1:0]);
-      end else begin
-        fit[k] = (end_b_r[k] <= deadline_b_r);
+      if (valid_b_r[k] && known_b_r) begin
+        spans = i_corr_en && ((near_b_r && (end_b_r[k] >= i_corr)) || (end_b_r[k] >= i_corr_next));
+        if (inf_b_r) begin
+          fit[k] = 1'b1;
+        end else if (spans) begin
+          fit[k] = !deadline_pi_b_r[CT_W] && (end_b_r[k] <= deadline_pi_b_r[CT_W-1:0]);
+        end else begin
+          fit[k] = (end_b_r[k] <= deadline_b_r);
+        end
       end
-      fit[k] = fit[k] && valid_b_r[k] && known_b_r;
     end
   end
 

@@ -41,25 +41,25 @@ module fl_egr_queues
   localparam int DEF_W = LEN_W + 2;
 
   // QUEUE STATE
-  logic     [ NUM_Q-1:0][CNT_CELLS_W-1:0] count_r;
-  fl_cell_t [ NUM_Q-1:0]                  tail_r;
-  logic     [ NUM_Q-1:0]                  head_valid_r;
-  fl_cell_t [ NUM_Q-1:0]                  head_cell_r;
-  logic     [ NUM_Q-1:0][      LEN_W-1:0] head_len_r;
-  logic     [ NUM_Q-1:0]                  head_pcf_r;
-  logic     [ NUM_Q-1:0][       WT_W-1:0] head_wt_r;
-  logic                                   refill_r;
-  logic     [ QID_W-1:0]                  refill_queue_r;
+  logic     [CNT_CELLS_W-1:0]            count_r        [NUM_Q];
+  fl_cell_t [      NUM_Q-1:0]            tail_r;
+  logic     [      NUM_Q-1:0]            head_valid_r;
+  fl_cell_t [      NUM_Q-1:0]            head_cell_r;
+  logic     [      NUM_Q-1:0][LEN_W-1:0] head_len_r;
+  logic     [      NUM_Q-1:0]            head_pcf_r;
+  logic     [      NUM_Q-1:0][ WT_W-1:0] head_wt_r;
+  logic                                  refill_r;
+  logic     [      QID_W-1:0]            refill_queue_r;
 
-  logic                                   enq_to_head;
-  logic                                   same_queue;
-  logic                                   deq_refill;
-  logic     [LINK_W-1:0]                  link_wdata;
-  logic     [LINK_W-1:0]                  link_rdata;
-  fl_cell_t                               link_cell;
-  logic     [ LEN_W-1:0]                  link_len;
-  logic                                   link_pcf;
-  logic     [  WT_W-1:0]                  link_wt;
+  logic                                  enq_to_head;
+  logic                                  same_queue;
+  logic                                  deq_refill;
+  logic     [     LINK_W-1:0]            link_wdata;
+  logic     [     LINK_W-1:0]            link_rdata;
+  fl_cell_t                              link_cell;
+  logic     [      LEN_W-1:0]            link_len;
+  logic                                  link_pcf;
+  logic     [       WT_W-1:0]            link_wt;
 
   // A frame joining a queue that is empty, or whose only frame leaves in the same cycle,
   // becomes the head at once. Any other frame is linked behind the tail.
@@ -89,7 +89,9 @@ module fl_egr_queues
   // COUNTS, TAILS AND HEADS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      count_r        <= '0;
+      for (int q = 0; q < NUM_Q; q++) begin
+        count_r[q] <= '0;
+      end
       head_valid_r   <= '0;
       refill_r       <= 1'b0;
       refill_queue_r <= '0;
@@ -139,23 +141,23 @@ module fl_egr_queues
   assign o_head_wt16  = head_wt_r;
 
   // DEFICIT ROUND ROBIN
-  logic [PORT_W-1:0]            drr_ptr_r;
-  logic [NUM_BE-1:0][DEF_W-1:0] deficit_r;
-  logic                         be_valid_r;
-  logic [PORT_W-1:0]            be_queue_r;
-  logic [PORT_W-1:0]            drr_ptr_nxt;
-  logic                         clear_en;
-  logic                         credit_en;
-  logic [PORT_W-1:0]            credit_index;
-  logic [ DEF_W-1:0]            credit_value;
-  logic                         be_valid_nxt;
-  logic [PORT_W-1:0]            be_queue_nxt;
-  logic [NUM_BE-1:0]            be_busy;
-  logic                         be_deq;
-  logic [PORT_W-1:0]            be_deq_index;
-  logic [PORT_W-1:0]            next_busy;
-  logic                         next_found;
-  logic [ QID_W-1:0]            cur_queue;
+  logic [PORT_W-1:0] drr_ptr_r;
+  logic [ DEF_W-1:0] deficit_r    [NUM_BE];
+  logic              be_valid_r;
+  logic [PORT_W-1:0] be_queue_r;
+  logic [PORT_W-1:0] drr_ptr_nxt;
+  logic              clear_en;
+  logic              credit_en;
+  logic [PORT_W-1:0] credit_index;
+  logic [ DEF_W-1:0] credit_value;
+  logic              be_valid_nxt;
+  logic [PORT_W-1:0] be_queue_nxt;
+  logic [NUM_BE-1:0] be_busy;
+  logic              be_deq;
+  logic [PORT_W-1:0] be_deq_index;
+  logic [PORT_W-1:0] next_busy;
+  logic              next_found;
+  logic [ QID_W-1:0] cur_queue;
 
   always_comb begin
     for (int j = 0; j < NUM_BE; j++) begin
@@ -215,14 +217,23 @@ module fl_egr_queues
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drr_ptr_r  <= '0;
-      deficit_r  <= '0;
       be_valid_r <= 1'b0;
       be_queue_r <= '0;
     end else begin
       drr_ptr_r  <= drr_ptr_nxt;
       be_valid_r <= be_valid_nxt;
       be_queue_r <= be_queue_nxt;
-      if (clear_en) begin
+    end
+  end
+
+  // An idle port clears the same deficit every cycle, so the write is skipped once it is zero.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int j = 0; j < NUM_BE; j++) begin
+        deficit_r[j] <= '0;
+      end
+    end else begin
+      if (clear_en && (deficit_r[drr_ptr_r] != '0)) begin
         deficit_r[drr_ptr_r] <= '0;
       end
       if (credit_en) begin

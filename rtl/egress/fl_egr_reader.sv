@@ -289,9 +289,7 @@ module fl_egr_reader
   end
 
   // START
-  logic     [      WORD_W-1:0] start_word0;
-  logic     [      WORD_W-1:0] start_word1;
-  logic     [      WORD_W-1:0] start_word2;
+  logic     [            63:0] start_stored;
   fl_cell_t                    start_next;
   fl_cell_t                    start_cell;
   logic     [     WORDS_W-1:0] start_words;
@@ -299,9 +297,10 @@ module fl_egr_reader
   logic     [             2:0] start_rem;
   logic     [FIFO_COUNT_W-1:0] start_held;
 
-  assign start_word0 = i_start_tt ? stage_word_r[STAGE_TT][0] : stage_word_r[STAGE_QUEUE][0];
-  assign start_word1 = i_start_tt ? stage_word_r[STAGE_TT][1] : stage_word_r[STAGE_QUEUE][1];
-  assign start_word2 = i_start_tt ? stage_word_r[STAGE_TT][2] : stage_word_r[STAGE_QUEUE][2];
+  // The prefetched words are selected inside the start branches below, so that an idle port does
+  // not copy three 256-bit words every cycle in simulation.
+  assign start_stored = i_start_tt ? stage_word_r[STAGE_TT][1][63:0]
+                                   : stage_word_r[STAGE_QUEUE][1][63:0];
   assign start_next = i_start_tt ? stage_next_r[STAGE_TT] : stage_next_r[STAGE_QUEUE];
   assign start_cell = i_start_tt ? stage_cell_r[STAGE_TT] : stage_cell_r[STAGE_QUEUE];
   assign start_words = WORDS_W'((LEN_W + 1)'(i_start_len) + (LEN_W + 1)'(31) >> 5);
@@ -311,12 +310,12 @@ module fl_egr_reader
                                                          : FIFO_COUNT_W'(PREFETCH);
 
   // WORD FIFO
-  logic [  FIFO_DEPTH-1:0][WORD_W-1:0] fifo_r;
-  logic [     FIFO_AW-1:0]             fifo_wr_r;
-  logic [     FIFO_AW-1:0]             fifo_rd_r;
-  logic [FIFO_COUNT_W-1:0]             fifo_count_r;
-  logic                                fifo_push;
-  logic                                fifo_pop;
+  logic [      WORD_W-1:0] fifo_r       [FIFO_DEPTH];
+  logic [     FIFO_AW-1:0] fifo_wr_r;
+  logic [     FIFO_AW-1:0] fifo_rd_r;
+  logic [FIFO_COUNT_W-1:0] fifo_count_r;
+  logic                    fifo_push;
+  logic                    fifo_pop;
 
   assign fifo_push = rsp_tag.live && (rsp_tag.dest == 2'(DEST_ACT));
 
@@ -342,9 +341,9 @@ module fl_egr_reader
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      fifo_r[0] <= start_word0;
-      fifo_r[1] <= start_word1;
-      fifo_r[2] <= start_word2;
+      for (int k = 0; k < PREFETCH; k++) begin
+        fifo_r[k] <= i_start_tt ? stage_word_r[STAGE_TT][k] : stage_word_r[STAGE_QUEUE][k];
+      end
     end else if (fifo_push) begin
       fifo_r[fifo_wr_r] <= i_rd_rsp.data;
     end
@@ -440,11 +439,9 @@ module fl_egr_reader
   logic               beat_is_last;
   logic               tc_ready_r;
   logic [       63:0] tc_value;
-  logic [ DATA_W-1:0] lane_data;
 
   assign tx_handshake = out_valid_r && i_tx_tready;
   assign beat_is_last = (beat_r == nbeats_r - 1'b1);
-  assign lane_data = fifo_r[fifo_rd_r][DATA_W*beat_r[LANE_W-1:0]+:DATA_W];
   assign beat_load = tx_on_r && (beat_r < nbeats_r) && (!out_valid_r || i_tx_tready)
                      && (fifo_count_r != '0)
                      && (!patch_r || (beat_r != BEATS_W'(TC_BEAT)) || tc_ready_r);
@@ -483,12 +480,15 @@ module fl_egr_reader
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      out_data_r  <= start_word0[DATA_W-1:0];
-      out_keep_r  <= '1;
-      out_last_r  <= 1'b0;
+      out_data_r  <= i_start_tt ? stage_word_r[STAGE_TT][0][DATA_W-1:0]
+                                : stage_word_r[STAGE_QUEUE][0][DATA_W-1:0];
+      out_keep_r <= '1;
+      out_last_r <= 1'b0;
       last_keep_r <= (start_rem == '0) ? '1 : ~(KEEP_W'('1) << start_rem);
     end else if (beat_load) begin
-      out_data_r <= (patch_r && (beat_r == BEATS_W'(TC_BEAT))) ? swap_bytes(tc_value) : lane_data;
+      out_data_r <= (patch_r && (beat_r == BEATS_W'(TC_BEAT))) ? swap_bytes(
+          tc_value
+      ) : fifo_r[fifo_rd_r][DATA_W*beat_r[LANE_W-1:0]+:DATA_W];
       out_keep_r <= beat_is_last ? last_keep_r : '1;
       out_last_r <= beat_is_last;
     end
@@ -504,7 +504,6 @@ module fl_egr_reader
   // Sent TC = stored + first-beat stamp + static delay x 2^16, added in 32-bit halves: the stored
   // and delay terms at the start, the stamp at the first-beat handshake.
   logic [63:0] tc_stored;
-  logic [32:0] base_low;
   logic [31:0] base_low_r;
   logic        base_carry_r;
   logic [31:0] stored_high_r;
@@ -518,8 +517,7 @@ module fl_egr_reader
   logic [31:0] tc_high_r;
   logic        tc_step_r;
 
-  assign tc_stored = swap_bytes(start_word1[63:0]);
-  assign base_low  = {1'b0, tc_stored[31:0]} + {1'b0, i_static_delay[15:0], 16'h0};
+  assign tc_stored = swap_bytes(start_stored);
   assign sum_low   = {1'b0, base_low_r} + {1'b0, i_free_time[31:0]};
   assign tc_value  = {tc_high_r, tc_low_r};
 
@@ -541,10 +539,9 @@ module fl_egr_reader
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      base_low_r    <= base_low[31:0];
-      base_carry_r  <= base_low[32];
+      {base_carry_r, base_low_r} <= {1'b0, tc_stored[31:0]} + {1'b0, i_static_delay[15:0], 16'h0};
       stored_high_r <= tc_stored[63:32];
-      delay_high_r  <= i_static_delay[31:16];
+      delay_high_r <= i_static_delay[31:16];
     end
     if (base_step_r) begin
       base_high_r <= stored_high_r + 32'(delay_high_r) + 32'(base_carry_r);

@@ -182,13 +182,15 @@ module fl_regs_config
   endfunction
 
   // STORAGE
-  logic [   NUM_RW-1:0][           31:0]       rw_r;
-  logic [NUM_PORTS-1:0][NUM_PORT_RW-1:0][31:0] port_r;
+  localparam int RW_W = $clog2(NUM_RW);
+
+  logic [      31:0] rw_r          [   NUM_RW];
+  logic [      31:0] port_r        [NUM_PORTS] [NUM_PORT_RW];
 
   // READ
-  logic                                        rd_port_space;
-  logic [   PORT_W-1:0]                        rd_port;
-  logic [          2:0]                        rd_port_reg;
+  logic              rd_port_space;
+  logic [PORT_W-1:0] rd_port;
+  logic [       2:0] rd_port_reg;
 
   assign rd_port_space = i_rd_addr[APB_AW-1:8] == REG_PORT_BASE[APB_AW-1:8];
   assign rd_port       = i_rd_addr[7:5];
@@ -209,11 +211,34 @@ module fl_regs_config
     end
   end
 
+  // WRITE DECODE
+  // The address is decoded to one register before the write, so that a cycle without a write
+  // touches no storage.
+  logic              wr_rw_hit;
+  logic [  RW_W-1:0] wr_rw_index;
+  logic              wr_port_hit;
+  logic [PORT_W-1:0] wr_port;
+  logic [       1:0] wr_port_reg;
+
+  always_comb begin
+    wr_rw_hit   = 1'b0;
+    wr_rw_index = '0;
+    if (i_write) begin
+      for (int i = 0; i < NUM_RW; i++) begin
+        if (i_wr_addr == rw_addr(i)) begin
+          wr_rw_hit   = 1'b1;
+          wr_rw_index = RW_W'(i);
+        end
+      end
+    end
+  end
+
+  assign wr_port = i_wr_addr[7:5];
+  assign wr_port_reg = i_wr_addr[3:2];
+  assign wr_port_hit = i_write && i_wr_addr[APB_AW-1:8] == REG_PORT_BASE[APB_AW-1:8]
+                       && 32'(wr_port) < NUM_PORTS && i_wr_addr[4:2] < 3'(NUM_PORT_RW);
+
   // WRITE
-  logic wr_port_space;
-
-  assign wr_port_space = i_wr_addr[APB_AW-1:8] == REG_PORT_BASE[APB_AW-1:8];
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int i = 0; i < NUM_RW; i++) begin
@@ -224,18 +249,14 @@ module fl_regs_config
           port_r[p][k] <= port_reset(k);
         end
       end
-    end else if (i_write) begin
-      for (int i = 0; i < NUM_RW; i++) begin
-        if (i_wr_addr == rw_addr(i)) begin
-          rw_r[i] <= merge_bytes(rw_r[i], i_wdata, i_strb, rw_mask(i));
-        end
+    end else begin
+      if (wr_rw_hit) begin
+        rw_r[wr_rw_index] <=
+            merge_bytes(rw_r[wr_rw_index], i_wdata, i_strb, rw_mask(int'(wr_rw_index)));
       end
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        for (int k = 0; k < NUM_PORT_RW; k++) begin
-          if (wr_port_space && i_wr_addr[7:5] == PORT_W'(p) && i_wr_addr[4:2] == 3'(k)) begin
-            port_r[p][k] <= merge_bytes(port_r[p][k], i_wdata, i_strb, port_mask(k));
-          end
-        end
+      if (wr_port_hit) begin
+        port_r[wr_port][wr_port_reg] <= merge_bytes(port_r[wr_port][wr_port_reg], i_wdata, i_strb,
+                                                    port_mask(int'(wr_port_reg)));
       end
     end
   end

@@ -55,29 +55,37 @@ module fl_regs_drop_queue
   logic [NUM_INPUTS-1:0][VL_IDX_W-1:0] col_data;
   row_t [NUM_INPUTS-1:0]               col_row;
 
+  // Pushes are rare, so the column steering is skipped in a cycle without one.
   always_comb begin
-    for (int c = 0; c < NUM_INPUTS; c++) begin
-      logic [COL_W:0] offset;
+    logic [COL_W:0] offset;
 
-      offset = (COL_W + 1)'(c) + (COL_W + 1)'(NUM_INPUTS) - (COL_W + 1)'(wr_col_r);
-      if (offset >= (COL_W + 1)'(NUM_INPUTS)) begin
-        offset = offset - (COL_W + 1)'(NUM_INPUTS);
-      end
-      col_write[c] = rank_t'(offset) < push_count;
-      col_row[c]   = (col_t'(c) < wr_col_r) ? next_row(wr_row_r) : wr_row_r;
-      col_data[c]  = '0;
-      for (int i = 0; i < NUM_INPUTS; i++) begin
-        if (i_push[i] && rank[i] == rank_t'(offset)) begin
-          col_data[c] = col_data[c] | i_data[i];
+    offset    = '0;
+    col_write = '0;
+    col_data  = '0;
+    col_row   = '0;
+    if (i_push != '0) begin
+      for (int c = 0; c < NUM_INPUTS; c++) begin
+        offset = (COL_W + 1)'(c) + (COL_W + 1)'(NUM_INPUTS) - (COL_W + 1)'(wr_col_r);
+        if (offset >= (COL_W + 1)'(NUM_INPUTS)) begin
+          offset = offset - (COL_W + 1)'(NUM_INPUTS);
+        end
+        col_write[c] = rank_t'(offset) < push_count;
+        col_row[c]   = (col_t'(c) < wr_col_r) ? next_row(wr_row_r) : wr_row_r;
+        for (int i = 0; i < NUM_INPUTS; i++) begin
+          if (i_push[i] && rank[i] == rank_t'(offset)) begin
+            col_data[c] = col_data[c] | i_data[i];
+          end
         end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int c = 0; c < NUM_INPUTS; c++) begin
-      if (col_write[c]) begin
-        mem_r[col_row[c]][c] <= col_data[c];
+    if (i_push != '0) begin
+      for (int c = 0; c < NUM_INPUTS; c++) begin
+        if (col_write[c]) begin
+          mem_r[col_row[c]][c] <= col_data[c];
+        end
       end
     end
   end

@@ -98,16 +98,23 @@ module fl_regs_link_bank
     end
   end
 
+  // Each stage loads only with its valid, and its fields are not read without it.
   always_ff @(posedge i_clk) begin
-    read_op_r       <= i_op;
-    read_word_r     <= i_word;
-    read_half_r     <= i_half;
-    update_op_r     <= read_op_r;
-    update_word_r   <= read_word_r;
-    update_half_r   <= read_half_r;
-    update_value_r  <= read_value;
-    written_word_r  <= update_word_r;
-    written_value_r <= update_wdata;
+    if (i_valid) begin
+      read_op_r   <= i_op;
+      read_word_r <= i_word;
+      read_half_r <= i_half;
+    end
+    if (read_valid_r) begin
+      update_op_r    <= read_op_r;
+      update_word_r  <= read_word_r;
+      update_half_r  <= read_half_r;
+      update_value_r <= read_value;
+    end
+    if (update_write) begin
+      written_word_r  <= update_word_r;
+      written_value_r <= update_wdata;
+    end
   end
 
 endmodule

@@ -27,21 +27,22 @@ module fl_regs_port_drops
   typedef logic [NUM_COUNTERS-1:0] counter_vec_t;
 
   // SOURCE DECODE
-  logic         [NUM_SOURCES-1:0] source_valid;
-  logic         [NUM_SOURCES-1:0] source_known;
-  counter_vec_t [NUM_SOURCES-1:0] source_hit;
+  logic [NUM_SOURCES-1:0] source_valid;
+  logic [NUM_SOURCES-1:0] source_known;
+  logic [NUM_SOURCES-1:0] source_count;
+  logic                   drop_any;
 
-  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source
-    logic [COUNTER_W-1:0] counter_index;
-
-    assign source_valid[s] = i_drop[s].valid;
-    assign source_known[s]  = i_drop[s].reason != DROP_NONE
-                            && i_drop[s].reason <= DROP_W'(NUM_CODES)
-                            && 32'(i_drop[s].port) < NUM_PORTS;
-    assign counter_index    = COUNTER_W'(i_drop[s].port) * COUNTER_W'(NUM_CODES)
-                            + COUNTER_W'(i_drop[s].reason) - 1'b1;
-    assign source_hit[s] = counter_vec_t'(source_valid[s] && source_known[s]) << counter_index;
+  always_comb begin
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      source_valid[s] = i_drop[s].valid;
+      source_known[s] = i_drop[s].reason != DROP_NONE
+                        && i_drop[s].reason <= DROP_W'(NUM_CODES)
+                        && 32'(i_drop[s].port) < NUM_PORTS;
+    end
   end
+
+  assign source_count = source_valid & source_known;
+  assign drop_any = source_count != '0;
 
   // HITS PER COUNTER
   // Several sources may hit one counter in a cycle. The hit counts are kept as
@@ -49,33 +50,45 @@ module fl_regs_port_drops
   // counters at once with a vector half-adder chain.
   counter_vec_t [HITS_W-1:0] hits_nxt;
   counter_vec_t [HITS_W-1:0] hits_r;
+  logic                      hit_any_r;
 
   always_comb begin
-    counter_vec_t [HITS_W-1:0] planes;
-    counter_vec_t              carry;
+    counter_vec_t [   HITS_W-1:0] planes;
+    counter_vec_t                 carry;
+    logic         [COUNTER_W-1:0] counter_index;
 
-    planes = '0;
-    for (int s = 0; s < NUM_SOURCES; s++) begin
-      carry = source_hit[s];
-      for (int b = 0; b < HITS_W; b++) begin
-        planes[b] = planes[b] ^ carry;
-        carry     = carry & ~planes[b];
+    planes        = '0;
+    carry         = '0;
+    counter_index = '0;
+    if (drop_any) begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        counter_index = COUNTER_W'(i_drop[s].port) * COUNTER_W'(NUM_CODES)
+                        + COUNTER_W'(i_drop[s].reason) - 1'b1;
+        carry = counter_vec_t'(source_count[s]) << counter_index;
+        for (int b = 0; b < HITS_W; b++) begin
+          planes[b] = planes[b] ^ carry;
+          carry     = carry & ~planes[b];
+        end
       end
     end
     hits_nxt = planes;
   end
 
+  // The planes are written only around a drop, so they stay zero while hit_any_r is low.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hits_r <= '0;
-    end else begin
-      hits_r <= hits_nxt;
+      hits_r    <= '0;
+      hit_any_r <= 1'b0;
+    end else if (drop_any || hit_any_r) begin
+      hits_r    <= hits_nxt;
+      hit_any_r <= drop_any;
     end
   end
 
   // COUNTERS
   // Each port keeps its own bank of flops because a RAM could not take a dozen
-  // increments in one cycle.
+  // increments in one cycle. A bank is enabled only in a cycle with hits or a
+  // clear, which is rare.
   logic [NUM_PORTS-1:0][31:0] port_rd_data;
   logic                       code_used;
   logic [   DROP_W-1:0]       code_index;
@@ -84,31 +97,37 @@ module fl_regs_port_drops
   assign code_index = i_rd_reason - 1'b1;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    logic [NUM_CODES-1:0][31:0] count_r;
+    logic [31:0] count_r[NUM_CODES];
+    logic        clear;
 
-    for (genvar r = 0; r < NUM_CODES; r++) begin : g_code
-      localparam int C = p * NUM_CODES + r;
+    assign clear = i_clear && i_clear_port == PORT_W'(p) && i_clear_reason != '0
+                   && i_clear_reason <= DROP_W'(NUM_CODES);
 
-      logic              clear;
-      logic [HITS_W-1:0] hits;
-      logic [      32:0] sum;
-
-      for (genvar b = 0; b < HITS_W; b++) begin : g_bit
-        assign hits[b] = hits_r[b][C];
-      end
-
-      assign clear = i_clear && i_clear_port == PORT_W'(p) && i_clear_reason == DROP_W'(r + 1);
-      assign sum   = {1'b0, count_r[r]} + 33'(hits);
-
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
+    // The loops are kept rolled in simulation, so that an idle cycle does no per-counter work.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        /*verilator unroll_disable*/
+        for (int r = 0; r < NUM_CODES; r++) begin
           count_r[r] <= '0;
-        end else if (clear) begin
-          count_r[r] <= '0;
-        end else if (sum[32]) begin
-          count_r[r] <= '1;
-        end else begin
-          count_r[r] <= sum[31:0];
+        end
+      end else begin
+        if (hit_any_r) begin
+          /*verilator unroll_disable*/
+          for (int r = 0; r < NUM_CODES; r++) begin
+            logic [HITS_W-1:0] hits;
+            logic [      32:0] sum;
+
+            for (int b = 0; b < HITS_W; b++) begin
+              hits[b] = hits_r[b][p*NUM_CODES+r];
+            end
+            sum = {1'b0, count_r[r]} + 33'(hits);
+            count_r[r] <= sum[32] ? '1 : sum[31:0];
+          end
+        end
+
+        // The clear is written last so that it wins over a hit in the same cycle.
+        if (clear) begin
+          count_r[i_clear_reason-1'b1] <= '0;
         end
       end
     end
