@@ -6,6 +6,8 @@ import sys
 
 work = pathlib.Path(sys.argv[1])
 units = sys.argv[2:]
+sdc_text = (pathlib.Path(__file__).resolve().parent / "constraint.sdc").read_text()
+clock_period = float(re.search(r"^set clk_period (\d+)", sdc_text, re.M).group(1))
 elapsed_pattern = re.compile(r"Elapsed time: ([\d:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 
 
@@ -48,6 +50,9 @@ def read_unit(unit):
                 misses.append("%s slack at %s unreadable (%s)" % (check, corner, value))
             elif float(value) < 0:
                 misses.append("negative %s slack at %s (%s ps)" % (check, corner, value))
+            # STA reports a huge slack when it timed no path at all.
+            elif float(value) >= clock_period:
+                misses.append("no timed %s path at %s (%s ps)" % (check, corner, value))
     unrouted = re.search(r"^unrouted nets (\d+)$", signoff, re.M)
     row["unrouted"] = unrouted.group(1) if unrouted else "-"
     if unrouted is None and signoff:

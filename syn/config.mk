@@ -27,8 +27,31 @@ else
                          $(call file_list,rtl/$(UNIT)/$(UNIT).f)
 endif
 
-ifeq ($(UNIT),ingress)
-  export VERILOG_TOP_PARAMS = PORT_INDEX 0
+# UNIT SIZES
+# Layout of one unit past about 40,000 cells does not fit the memory and time we have, so those
+# units are laid out at the reduced size given here. Ingress is one port, as the switch has one
+# instance per port. A VERILOG_TOP_PARAMS on the command line overrides the entry.
+TOP_PARAMS_ingress = PORT_INDEX 0
+
+# Two ports give 31,483 cells against 63,840 at eight. Four ports still give 41,935.
+TOP_PARAMS_bufmgr = NUM_PORTS 2
+
+# Two ports give 25,736 cells against 90,038 at eight.
+TOP_PARAMS_regs = NUM_PORTS 2
+
+# One port is the smallest size and still gives 47,631 cells against 324,314 at eight, so this
+# run must have the machine to itself.
+TOP_PARAMS_egress = NUM_PORTS 1
+
+# Four permanence queue entries and two compressed PCF entries give 43,316 cells. The rest of
+# the protocol unit does not scale with a depth, so it stays just above 40,000.
+TOP_PARAMS_protocol = PERMQ_DEPTH 4 CMPQ_DEPTH 2
+
+# Eight points give 25,883 cells against 102,666 at 32. The sorter needs a power of two.
+TOP_PARAMS_compress = NUM_PTS 8
+
+ifneq ($(TOP_PARAMS_$(UNIT)),)
+  export VERILOG_TOP_PARAMS = $(TOP_PARAMS_$(UNIT))
 endif
 
 export SYNTH_HDL_FRONTEND = slang
@@ -43,6 +66,10 @@ export SDC_FILE           = $(SYN_DIR)/constraint.sdc
 
 # Slack per corner and unrouted nets, written after the final extraction
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_signoff.tcl
+
+# Wider legalization window for the buffers that repair adds after CTS and global routing
+export PRE_CTS_TCL          = $(SYN_DIR)/pnr_legalize.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/pnr_legalize.tcl
 
 # MACROS
 # The set the RAM wrappers in rtl/common can instantiate.

@@ -25,6 +25,13 @@ puts $report "unrouted nets $unrouted"
 
 close $report
 
+# CLOCK INSERTION PER CORNER
+# Port delays are referred to one flop clock pin, so the spread of the tree shows how far a port
+# path can sit from that reference.
+foreach corner $::env(CORNERS) {
+  report_clock_latency -scenes $corner > [file join $::env(REPORTS_DIR) 6_clock_latency_${corner}.rpt]
+}
+
 # WORST PATHS PER CORNER
 foreach corner $::env(CORNERS) {
   foreach delay {max min} {

@@ -1,7 +1,12 @@
-// Cell banks of the buffer manager with per-bank arbitration of eight writers and eight readers.
+// Cell banks of the buffer manager with per-bank arbitration of the writers and readers.
 module fl_buf_banks
   import fl_pkg::*;
-(
+#(
+    // Smaller than the package value only in unit layout runs
+    /* verilator lint_off VARHIDDEN */
+    parameter int NUM_PORTS = fl_pkg::NUM_PORTS
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic i_clk,
     input logic i_rst_n,
 

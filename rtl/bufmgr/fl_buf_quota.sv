@@ -1,7 +1,12 @@
 // Cell allocation with class, port and per-link quotas and the reserved TT pool.
 module fl_buf_quota
   import fl_pkg::*;
-(
+#(
+    // Smaller than the package value only in unit layout runs
+    /* verilator lint_off VARHIDDEN */
+    parameter int NUM_PORTS = fl_pkg::NUM_PORTS
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic    i_clk,
     input logic    i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // only the quota fields are used here

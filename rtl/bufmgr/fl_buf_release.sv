@@ -1,7 +1,12 @@
 // Commit, enqueue, reference counts and the chain walk that returns cells to the free list.
 module fl_buf_release
   import fl_pkg::*;
-(
+#(
+    // Smaller than the package value only in unit layout runs
+    /* verilator lint_off VARHIDDEN */
+    parameter int NUM_PORTS = fl_pkg::NUM_PORTS
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -195,7 +200,8 @@ module fl_buf_release
   // COMMIT STAGE 1: QUEUE OR DROP
   logic c1_drop;
 
-  assign c1_drop = c1_cmt_r.drop || (c1_cmt_r.dest_mask == '0);
+  // A reduced instance counts only its own ports, since no other port can release the frame.
+  assign c1_drop = c1_cmt_r.drop || (c1_cmt_r.dest_mask[NUM_PORTS-1:0] == '0);
 
   assign drop_push = c1_valid_r && c1_drop && (c1_cmt_r.ncells != '0);
   assign drop_job = '{
@@ -208,7 +214,7 @@ module fl_buf_release
 
   assign ref_set = c1_valid_r && !c1_drop;
   assign ref_set_cell = c1_cmt_r.desc.head;
-  assign ref_set_value = REF_W'($countones(c1_cmt_r.dest_mask));
+  assign ref_set_value = REF_W'($countones(c1_cmt_r.dest_mask[NUM_PORTS-1:0]));
   assign meta_we = ref_set;
   assign meta_wdata = '{
           length: c1_cmt_r.desc.length,

@@ -1,7 +1,12 @@
 // Buffer manager: cell banks, free list, quotas, reference counts and enqueue fan-out.
 module fl_bufmgr
   import fl_pkg::*;
-(
+#(
+    // Smaller than the package value only in unit layout runs
+    /* verilator lint_off VARHIDDEN */
+    parameter int NUM_PORTS = fl_pkg::NUM_PORTS
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic    i_clk,
     input logic    i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // only the quota fields are used here
@@ -79,7 +84,9 @@ module fl_bufmgr
   assign o_free_cells = free_count;
 
   // BANKS
-  fl_buf_banks u_banks (
+  fl_buf_banks #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_banks (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_wr_valid    (i_wr_valid),
@@ -109,7 +116,9 @@ module fl_bufmgr
   );
 
   // ALLOCATION AND QUOTAS
-  fl_buf_quota u_quota (
+  fl_buf_quota #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_quota (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_cfg            (i_cfg),
@@ -137,7 +146,9 @@ module fl_bufmgr
   );
 
   // COMMIT, RELEASE AND CHAIN WALK
-  fl_buf_release u_release (
+  fl_buf_release #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_release (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_cmt_valid   (i_cmt_valid),
