@@ -21,6 +21,64 @@ Failing tests
        specification requires for every reason but 1 to 4. The PCF record
        that ingress hands to the synchronization engine carries no VL index,
        so the engine reports its drops without one.
+   * - ``coverage/c_cm_stable_to_sync``
+     - No test takes a CM from STABLE back to SYNC. The unit tests of
+       sync loss and weak cycles start from other states, and the cluster
+       bench is built without coverage.
+   * - ``coverage/c_cm_sync_to_integrate``
+     - No test makes a synchronized CM lose sync and return to INTEGRATE.
+   * - ``coverage/c_sc_stable_to_sync``
+     - No test takes an SC from STABLE back to SYNC.
+   * - ``coverage/c_sm_cold_start_to_sync``
+     - No test has an SM in COLD_START integrate on a compressed IN of a
+       running cluster.
+   * - ``coverage/c_sm_sync_to_cold_start``
+     - No test shows a clique to a standard-integrity SM before it
+       reaches STABLE.
+   * - ``coverage/c_sc_high_synced``
+     - No test runs an SC in high-integrity mode.
+   * - ``coverage/c_full_pcf_queue``
+     - No test holds an egress port's tready low while engine PCFs are
+       due on it, so the four-entry PCF queue never fills.
+   * - ``coverage/c_full_compressed_queue``
+     - No test makes several compressed PCFs due in the same cycles, so
+       the compressed PCF queue never fills.
+   * - ``coverage/c_full_drop_jobs``
+     - No test makes drops on every port in the same cycles, so the
+       buffer manager's drop job queue never fills.
+   * - ``coverage/c_full_release_jobs``
+     - No test makes releases on every port in the same cycles as drops,
+       so the release job queue never fills.
+   * - ``coverage/c_full_quota_updates``
+     - No test fills the buffer manager's quota update queue.
+   * - ``coverage/c_full_egress_release``
+     - A port's release queue has an entry for every cell, so it fills
+       only when all 512 cells wait for release on one port. No test does
+       that.
+   * - ``coverage/c_full_link_drops_egress``
+     - The egress link-drop queue cannot fill by design: an access uses
+       the bank only when the queue is empty, so at most one update waits
+       when the next arrives (asserted). The point stays to show it.
+   * - ``coverage/c_full_link_drops_other``
+     - The ingress and engine link-drop queue (70 entries) fills only
+       with drops on every port at line rate together with engine drops.
+       No test does that.
+   * - ``coverage/c_full_ingress_stage``
+     - The staging FIFO is sized for the MAC contract, so it fills only
+       if a MAC breaks the inter-frame gap, which the MAC model never
+       does.
+   * - ``coverage/c_full_ingress_words``
+     - The ingress word FIFO fills only under a long stall of the buffer
+       writes, which no test makes.
+   * - ``coverage/c_full_ingress_frames``
+     - The ingress frame FIFO fills only under a long stall of the buffer
+       writes, which no test makes.
+   * - ``coverage/c_full_ingress_store``
+     - The ingress store queue fills only under a long stall of the
+       buffer writes, which no test makes.
+   * - ``coverage/c_full_ingress_vl``
+     - The ingress VL lookup queue fills only if the forwarding unit
+       stalls its answers, which no test makes.
 
 Missed targets and features not yet built
 -----------------------------------------
@@ -43,9 +101,14 @@ Missed targets and features not yet built
        its hold check at BC with the ideal clock is -1.7 ps on a path into
        an egress release-queue register file. Hold is repaired after clock
        tree synthesis, which no layout has reached for egress.
-   * - coverage target
-     - ``make coverage`` (90 % of lines and branches, the test plan's cover
-       points) is not built.
+   * - coverage of the cluster tests
+     - ``make coverage`` merges the unit and top-level suites (97.5 % of
+       lines, 97.5 % of branches, 113 of 132 cover points). The cluster bench
+       is built without coverage in CI, because coverage nearly doubles its
+       CPU time (``cluster/cold_start`` 181 to 332 CPU-s). With
+       ``CLUSTER_COVERAGE=1`` it is included, and two cluster tests added
+       0.6 % of lines and no cover point in a trial. The missed cover points
+       are in the first table.
    * - mutant waivers and equivalence
      - All 30 drawn mutants run in ``make mutants-ci``. Two are waived:
        M05 (the check arbiter held at one pointer is still fair enough for
@@ -65,16 +128,14 @@ Missed targets and features not yet built
        and following a chain needs the quota, free list and release units
        with their 512-entry RAMs together.
    * - place and route
-     - ``make pnr`` exists (one config and SDC, each unit alone, a checker
-       that fails on any miss or missing report), but no unit has finished
-       the flow. The forwarding unit fails hold on its inputs after clock
-       tree synthesis (-302 ps at WC), because its port delays refer to the
-       ideal clock while its registers see about 570 ps of insertion delay
-       behind the RAM macros; the port delays need a virtual clock with a
-       matching latency. Egress, compression, protocol, registers and the
-       buffer manager are past 40,000 cells and have no parameter that
-       reduces them (their port, point or entry counts are package
-       constants).
+     - ``make pnr`` refers the port delays to a core flop's clock pin, so
+       they follow the insertion delay at each corner. The clock unit passes
+       (WC setup +36.6 ps, hold +74.8 ps, BC +899.8 ps and +42.0 ps, no DRC
+       violation or unrouted net). The forwarding unit stops in global
+       routing on congestion in the channels between RAM macro columns (53
+       gcell edges over by one). Ingress, registers (2 ports), buffer
+       manager (2 ports), protocol (4 permanence entries), compression (8
+       points) and egress (1 port, 47,631 cells) have not been laid out.
    * - gate-level run
      - ``make gls`` passes its RAM model check and the reset-from-X run in
        Icarus (the six control outputs known for 6,000 cycles after 20 reset

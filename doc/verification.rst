@@ -18,9 +18,12 @@ Coverage
 --------
 
 Coverage is taken from the same binaries and runs as the tests, so that CI
-does not build or run anything twice. Every simulation binary is built with
-``--coverage-line --coverage-user`` (toggle coverage is not used), and the
-cover-point files in ``dv/coverage`` are compiled into every build.
+does not build or run anything twice. The unit and top-level binaries are
+built with ``--coverage-line --coverage-user`` (toggle coverage is not used),
+and the cover-point files in ``dv/coverage`` are compiled into them. The
+cluster binary is built without coverage unless ``CLUSTER_COVERAGE=1``,
+because coverage nearly doubles its CPU time and the cluster suite is most of
+the CI time.
 ``dv/coverage/coverage.vlt`` turns coverage off for the testbench and model
 files, which are not measured. ``make COVERAGE=0`` builds without coverage,
 in a build folder of its own, for timing runs.
@@ -160,11 +163,9 @@ have no coverage file.
 Results
 -------
 
-The figures below come from the unit suites, the top-level suite,
-``cluster/cold_start`` and ``cluster/exp5``, run with ``dv/run_tests.py`` and
-merged with ``make coverage-report``. The other 14 cluster tests were not
-run with coverage, so the target itself still fails on their missing files.
-``top/link_drop_burst`` is a known failure and writes no file.
+The figures below come from the unit and top-level suites, run with
+``dv/run_tests.py`` and merged with ``make coverage-report``, on the RTL of
+this landing before the last changes to the egress and register blocks.
 
 .. list-table::
    :header-rows: 1
@@ -174,19 +175,19 @@ run with coverage, so the target itself still fails on their missing files.
      - lines
      - branches
      - cover points
-   * - units, top level, ``cluster/cold_start``, ``cluster/exp5``
-     - 98.2 % (655 of 667)
-     - 97.7 % (1,070 of 1,095)
-     - 108 of 132
+   * - unit and top-level suites
+     - 97.5 % (669 of 686)
+     - 97.5 % (1,083 of 1,111)
+     - 113 of 132
 
-337 points are excluded by 28 rules. The 32 unhit points are mostly the
-packing paths of the egress release queue, which run only with a deep
-release backlog, arms of the TT service and aging sweep, saturation arms of
-counters, and two default arms that the encoding may not reach
-(``fl_prot_fsm`` and ``fl_ing_write``). The case arms of ``class_slot`` in
-``fl_buf_quota`` read zero although all three classes pass through it,
-which looks like the same Verilator behaviour as for constant functions. It
-is not excluded.
+A trial with ``cluster/cold_start`` and ``cluster/exp5`` added 0.6 % of lines
+and no cover point. 331 points are excluded by 27 rules. The unhit points are
+mostly arms of the TT service and aging sweep, the packing paths of the
+egress release queue, saturation arms of counters, and two default arms that
+the encoding may not reach (``fl_prot_fsm`` and ``fl_ing_write``). The case
+arms of ``class_slot`` in ``fl_buf_quota`` read zero although all three
+classes pass through it, which looks like the same Verilator behaviour as
+for constant functions. It is not excluded.
 
 The missed cover points, and the kind of test that would hit each:
 
@@ -210,13 +211,11 @@ The missed cover points, and the kind of test that would hit each:
        integrates on a compressed IN (``cluster/staggered_power_up`` may)
    * - ``c_sc_high_synced``
      - an SC in high-integrity mode
-   * - ``c_drop_no_process``, ``c_drop_pq_full``
-     - a top-level CM given more asynchronous PCFs than four processes, and
-       one port sending more PCFs than PQ_PORT_LIMIT inside the permanence
-       delay (both are hit in the unit testbenches, not at the top level)
-   * - ``c_full_link_drops_egress``, ``c_full_egress_release``
-     - TT aging drops on all ports at one boundary, which is what
-       ``top/link_drop_burst`` does before it stops on the overflow
+   * - ``c_full_egress_release``
+     - all 512 cells waiting for release on one port
+   * - ``c_full_link_drops_egress``
+     - none: the egress link-drop queue cannot fill by design, because an
+       access uses its bank only when the queue is empty
    * - ``c_full_link_drops_other``
      - ingress drops on all eight ports at line rate with protocol and
        compression drops in the same cycles
