@@ -6,8 +6,8 @@ by a probe or by reading is listed here with its reason. The test runner reads
 the first table: a test named there may fail without failing ``make test``,
 and it is reported as a known failure. Every other test must pass.
 
-Failing tests
--------------
+Failing tests and missed cover points
+-------------------------------------
 
 .. list-table::
    :header-rows: 1
@@ -15,12 +15,6 @@ Failing tests
 
    * - test
      - reason
-   * - ``top/engine_drops``
-     - PQ_FULL and NO_PROCESS drops are counted in the per-port counters and
-       set DROP, but they never reach the VL's per-link counter, which the
-       specification requires for every reason but 1 to 4. The PCF record
-       that ingress hands to the synchronization engine carries no VL index,
-       so the engine reports its drops without one.
    * - ``coverage/c_cm_stable_to_sync``
      - No test takes a CM from STABLE back to SYNC. The unit tests of
        sync loss and weak cycles start from other states, and the cluster

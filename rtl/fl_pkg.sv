@@ -324,24 +324,26 @@ package fl_pkg;
 
   // PCF record from ingress to the protocol engine
   typedef struct packed {
-    logic [PORT_W-1:0]  port;
-    logic [3:0]         pcf_type;
-    logic               from_cm;
-    logic [CYCLE_W-1:0] cycle;
-    logic [31:0]        membership;
-    logic [63:0]        cluster_time;
-    fl_time_t           tr;
-    logic [63:0]        tc;  // 48.16 ns
+    logic [PORT_W-1:0]   port;
+    logic [VL_IDX_W-1:0] vl_idx;
+    logic [3:0]          pcf_type;
+    logic                from_cm;
+    logic [CYCLE_W-1:0]  cycle;
+    logic [31:0]         membership;
+    logic [63:0]         cluster_time;
+    fl_time_t            tr;
+    logic [63:0]         tc;  // 48.16 ns
   } fl_pcf_rec_t;
 
   // Record released by the permanence queue
   typedef struct packed {
-    logic [PORT_W-1:0]  port;
-    logic [3:0]         pcf_type;
-    logic [CYCLE_W-1:0] cycle;
-    logic [31:0]        membership;
-    logic [63:0]        cluster_time;
-    fl_time_t           tp;  // permanence point, free-running
+    logic [PORT_W-1:0]   port;
+    logic [VL_IDX_W-1:0] vl_idx;
+    logic [3:0]          pcf_type;
+    logic [CYCLE_W-1:0]  cycle;
+    logic [31:0]         membership;
+    logic [63:0]         cluster_time;
+    fl_time_t            tp;  // permanence point, free-running
   } fl_perm_rec_t;
 
   // Compressed PCF from the compression engine

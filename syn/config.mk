@@ -58,10 +58,8 @@ export SYNTH_HDL_FRONTEND = slang
 export VERILOG_DEFINES    = -D SYNTHESIS -D FL_ASAP7_MACROS
 export SYNTH_ARGS         = -noabc
 
-# Infer memories only from arrays with a RAM style attribute. Unpacked pipeline registers
-# (the compress sorter stages) otherwise count as memories and trip the 4,096-bit limit.
-# Every larger RAM goes through the wrappers in rtl/common and lands on a macro.
-export SYNTH_SLANG_ARGS   = --no-implicit-memories
+# Every array over the flow's 4,096-bit memory limit is a RAM wrapper in rtl/common, which
+# lands on a macro. Smaller arrays are mapped to flops by the flow.
 export SDC_FILE           = $(SYN_DIR)/constraint.sdc
 
 # Slack per corner and unrouted nets, written after the final extraction

@@ -50,6 +50,7 @@ module fl_compress
     logic [NUM_SM-1:0]   memb;
     logic [SM_IDX_W-1:0] bit_index;
     logic [PORT_W-1:0]   port;
+    logic [VL_IDX_W-1:0] vl_idx;
   } elem_t;
 
   function automatic logic [NUM_PROC-1:0] lowest(logic [NUM_PROC-1:0] req);
@@ -136,6 +137,7 @@ module fl_compress
     e0_r.memb      <= i_rec.membership;
     e0_r.bit_index <= bit_index;
     e0_r.port      <= i_rec.port;
+    e0_r.vl_idx    <= i_rec.vl_idx;
   end
 
   // STAGE 1: SPLIT DIFFERENCES
@@ -320,8 +322,8 @@ module fl_compress
       o_drop.valid    <= drop;
       o_drop.port     <= e2_r.port;
       o_drop.reason   <= DROP_NO_PROCESS;
-      o_drop.vl_known <= 1'b0;
-      o_drop.vl_idx   <= '0;
+      o_drop.vl_known <= 1'b1;
+      o_drop.vl_idx   <= e2_r.vl_idx;
     end
   end
 

@@ -236,6 +236,7 @@ module fl_ing_tail
   always_ff @(posedge i_clk) begin
     if (record_due && !record_lost) begin
       pcf_r.port         <= PORT;
+      pcf_r.vl_idx       <= i_frame.vl_id[VL_IDX_W-1:0];
       pcf_r.pcf_type     <= i_frame.pcf_type;
       pcf_r.from_cm      <= (i_store.vl.pcf_kind == PCF_KIND_CM);
       pcf_r.cycle        <= i_frame.cycle;

@@ -11,13 +11,14 @@ package fl_prot_base_pkg;
 
   // Entry of an ordered set: a PCF or the correction marker of a cycle
   typedef struct packed {
-    logic               marker;
-    logic               skip;          // marker of a cycle whose correction point is not evaluated
-    logic [PORT_W-1:0]  port;
-    logic [3:0]         pcf_type;
-    logic [CYCLE_W-1:0] cycle;
-    logic [31:0]        membership;
-    logic [63:0]        cluster_time;
+    logic                marker;
+    logic                skip;          // marker of a cycle whose correction point is not evaluated
+    logic [PORT_W-1:0]   port;
+    logic [VL_IDX_W-1:0] vl_idx;
+    logic [3:0]          pcf_type;
+    logic [CYCLE_W-1:0]  cycle;
+    logic [31:0]         membership;
+    logic [63:0]         cluster_time;
   } fl_prot_item_t;
 
   // Event at the processing stage, with its point converted to both time bases

@@ -133,6 +133,7 @@ module fl_prot_permq
     p0_item_r.marker <= 1'b0;
     p0_item_r.skip <= 1'b0;
     p0_item_r.port <= grant_idx;
+    p0_item_r.vl_idx <= rec.vl_idx;
     p0_item_r.pcf_type <= rec.pcf_type;
     p0_item_r.cycle <= rec.cycle;
     p0_item_r.membership <= rec.membership;
@@ -210,8 +211,8 @@ module fl_prot_permq
       o_drop.valid    <= drop;
       o_drop.port     <= p2_item_r.port;
       o_drop.reason   <= DROP_PQ_FULL;
-      o_drop.vl_known <= 1'b0;
-      o_drop.vl_idx   <= '0;
+      o_drop.vl_known <= 1'b1;
+      o_drop.vl_idx   <= p2_item_r.vl_idx;
     end
   end
 
@@ -280,6 +281,7 @@ module fl_prot_permq
 
   always_ff @(posedge i_clk) begin
     r1_rec_r.port <= o_rel_item.port;
+    r1_rec_r.vl_idx <= o_rel_item.vl_idx;
     r1_rec_r.pcf_type <= o_rel_item.pcf_type;
     r1_rec_r.cycle <= o_rel_item.cycle;
     r1_rec_r.membership <= o_rel_item.membership;

@@ -55,6 +55,7 @@ module tb_compress;
   // PERM_LAG_NS after a window end, and tcp can be TCO_MIN_NS after it.
   localparam int LAT_LIMIT = ((TCO_MIN_NS - CLOSE_MARGIN_NS - PERM_LAG_NS) * 1000) / 2353;
   localparam int DROP_LIMIT = 12;
+  localparam int VL_BASE = 'hA00;  // records carry a VL index of their cycle and SM
   localparam int R_IGNORED = 0;
   localparam int R_JOINED = 1;
   localparam int R_OPENED = 2;
@@ -95,6 +96,7 @@ module tb_compress;
   // applies them at the rising edge and tells the model in the same step.
   typedef struct {
     int     port;
+    int     vl;
     longint cyc;
   } drop_exp_t;
 
@@ -159,12 +161,16 @@ module tb_compress;
     if (drop_q.size() == 0) begin
       fail_test($sformatf("unexpected drop event, port %0d", drop.port));
     end
-    if (int'(drop.port) != drop_q[0].port || drop.reason != DROP_NO_PROCESS || drop.vl_known) begin
+    if (int'(drop.port) != drop_q[0].port || drop.reason != DROP_NO_PROCESS || !drop.vl_known
+        || int'(drop.vl_idx) != drop_q[0].vl) begin
       fail_test($sformatf(
-                "drop event port %0d reason %0d, expected port %0d NO_PROCESS",
+                "drop event port %0d reason %0d VL %0h (known %0d), expected port %0d NO_PROCESS VL %0h",
                 drop.port,
                 drop.reason,
-                drop_q[0].port
+                drop.vl_idx,
+                drop.vl_known,
+                drop_q[0].port,
+                drop_q[0].vl
                 ));
     end
     void'(drop_q.pop_front());
@@ -233,7 +239,7 @@ module tb_compress;
       n_rec++;
       n_result[result]++;
       if (result == R_DROPPED) begin
-        drop_q.push_back('{port: int'(sched[0].port), cyc: cyc});
+        drop_q.push_back('{port: int'(sched[0].port), vl: int'(sched[0].vl_idx), cyc: cyc});
       end
       void'(sched.pop_front());
     end else begin
@@ -265,6 +271,7 @@ module tb_compress;
     fl_perm_rec_t r;
     r              = '0;
     r.port         = PORT_W'(sm);
+    r.vl_idx       = VL_IDX_W'(VL_BASE + 32 * cycle_no + sm);
     r.pcf_type     = pcf_type;
     r.cycle        = CYCLE_W'(cycle_no);
     r.membership   = 32'b1 << sm;

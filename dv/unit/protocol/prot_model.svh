@@ -18,6 +18,7 @@ localparam longint LATE_FX = 256 * FX;
 typedef struct {
   longint    tp;
   int        port;
+  int        vl;
   int        ptype;
   int        cycle;
   bit [31:0] memb;
@@ -65,12 +66,18 @@ typedef struct {
 
 typedef struct {
   int        port;
+  int        vl;
   int        ptype;
   int        cycle;
   bit [31:0] memb;
   longint    cluster;
   longint    tp;
 } m_rec_t;
+
+typedef struct {
+  int port;
+  int vl;
+} m_drop_t;
 
 // Rules of the synchronization engine, from the interface specification
 class prot_model;
@@ -149,7 +156,7 @@ class prot_model;
   m_state_t        exp_state      [$];
   longint          now_r;
   m_eval_t         exp_eval       [$];
-  int              exp_drop       [$];
+  m_drop_t         exp_drop       [$];
   m_rec_t          exp_rec        [$];
 
   function new();
@@ -314,6 +321,7 @@ class prot_model;
     k         = ((rec.pcf_type == T_CS) && !cm()) ? 2 * dmax : dmax;
     e.tp      = longint'(rec.tr[63:0]) + k - longint'(rec.tc);
     e.port    = port;
+    e.vl      = int'(rec.vl_idx);
     e.ptype   = rec.pcf_type;
     e.cycle   = rec.cycle;
     e.memb    = rec.membership;
@@ -322,7 +330,7 @@ class prot_model;
     e.skip    = 0;
     e.mcycle  = 0;
     if ((pending.size() >= 32) || (port_count[port] >= pq_limit)) begin
-      exp_drop.push_back(port);
+      exp_drop.push_back('{port: port, vl: e.vl});
       return;
     end
     port_count[port]++;
@@ -597,6 +605,7 @@ class prot_model;
             || ((recs[i].ptype == T_CA) && (state == M_COLD_START))) begin
           m_rec_t r;
           r.port    = recs[i].port;
+          r.vl      = recs[i].vl;
           r.ptype   = recs[i].ptype;
           r.cycle   = recs[i].cycle;
           r.memb    = recs[i].memb;

@@ -375,6 +375,11 @@ module tb_protocol;
     send_q[port].insert(i, s);
   endfunction
 
+  // VL index of a bench record, distinct per port and cycle
+  function automatic logic [VL_IDX_W-1:0] pcf_vl(input int port, input int cyc);
+    return VL_IDX_W'('hB00 + 16 * port + cyc % 16);
+  endfunction
+
   // A record whose permanence point is tp, sent shortly after its arrival tr.
   function automatic void post(input int port, input int ptype, input bit from_cm, input int cyc,
                                input bit [31:0] memb, input longint cluster, input longint tp,
@@ -386,6 +391,7 @@ module tb_protocol;
                                                     : longint'(cfg.dmax) * FX;
     tr = tp - k + tc;
     r.port = PORT_W'(port);
+    r.vl_idx = pcf_vl(port, cyc);
     r.pcf_type = 4'(ptype);
     r.from_cm = from_cm;
     r.cycle = CYCLE_W'(cyc);
@@ -764,7 +770,7 @@ module tb_protocol;
     r = model.exp_rec[idx];
     if ((int'(rec.pcf_type) != r.ptype) || (int'(rec.cycle) != r.cycle)
         || (rec.membership != r.memb) || (longint'(rec.cluster_time) != r.cluster)
-        || (rec.tp[79:64] != 16'(tp >>> 64))) begin
+        || (int'(rec.vl_idx) != r.vl) || (rec.tp[79:64] != 16'(tp >>> 64))) begin
       fail("released record fields differ from the model");
     end
     if (tp < last_rec_tp) begin
@@ -849,9 +855,10 @@ module tb_protocol;
       check_rec();
     end
     if (drop.valid) begin
-      if ((model.exp_drop.size() == 0) || (model.exp_drop[0] != int'(drop.port))
-          || (drop.reason != DROP_PQ_FULL) || drop.vl_known) begin
-        fail($sformatf("drop on port %0d not expected", drop.port));
+      if ((model.exp_drop.size() == 0) || (model.exp_drop[0].port != int'(drop.port))
+          || (drop.reason != DROP_PQ_FULL) || !drop.vl_known
+          || (model.exp_drop[0].vl != int'(drop.vl_idx))) begin
+        fail($sformatf("drop on port %0d VL %0h not expected", drop.port, drop.vl_idx));
       end
       void'(model.exp_drop.pop_front());
       drop_count++;
@@ -1012,6 +1019,7 @@ module tb_protocol;
     endcase
     tc             = rand_tc();
     r.port         = PORT_W'(p);
+    r.vl_idx       = pcf_vl(p, i);
     r.pcf_type     = 4'((i == 2) ? T_CA : T_IN);
     r.from_cm      = 1'b0;
     r.cycle        = CYCLE_W'(i);
@@ -1088,6 +1096,7 @@ module tb_protocol;
     pq_key_t   key;
     bit        marker;
     int        port;
+    int        vl;
     int        cyc;
     bit [31:0] memb;
   } pq_entry_t;
@@ -1098,12 +1107,14 @@ module tb_protocol;
   pq_key_t     pq_mk_q      [        $];
   bit          pq_mk_in_set;
   int          pq_drops     [NUM_PORTS];
+  int          pq_drop_vl;
 
   function automatic void pq_post(input int port, input longint tp, input longint tc, input int i);
     fl_pcf_rec_t r;
     pq_entry_t   e;
     r              = '0;
     r.port         = PORT_W'(port);
+    r.vl_idx       = pcf_vl(port, i);
     r.pcf_type     = 4'(T_IN);
     r.from_cm      = 1'b1;
     r.cycle        = CYCLE_W'(i % 8);
@@ -1115,6 +1126,7 @@ module tb_protocol;
     e.key    = pq_key_t'(tp);
     e.marker = 1'b0;
     e.port   = port;
+    e.vl     = int'(r.vl_idx);
     e.cyc    = i % 8;
     e.memb   = 32'(i + 1);
     pq_sent.push_back(e);
@@ -1131,6 +1143,7 @@ module tb_protocol;
       e.key    = pq_rel_key;
       e.marker = pq_rel_item.marker;
       e.port   = int'(pq_rel_item.port);
+      e.vl     = int'(pq_rel_item.vl_idx);
       e.cyc    = int'(pq_rel_item.cycle);
       e.memb   = pq_rel_item.membership;
       pq_out.push_back(e);
@@ -1139,10 +1152,11 @@ module tb_protocol;
       end
     end
     if (pq_drop.valid) begin
-      if (pq_drop.reason != DROP_PQ_FULL) begin
-        fail("queue alone: drop with a reason other than PQ_FULL");
+      if ((pq_drop.reason != DROP_PQ_FULL) || !pq_drop.vl_known) begin
+        fail("queue alone: drop with a reason other than PQ_FULL or without its VL");
       end
       pq_drops[pq_drop.port]++;
+      pq_drop_vl = int'(pq_drop.vl_idx);
     end
     mk_taken = pq_mk_valid && pq_mk_ready;
     if (mk_taken && pq_mk_in_set) begin
@@ -1232,6 +1246,8 @@ module tb_protocol;
       count += pq_drops[p];
     end
     expect_true(count == 1 && pq_drops[3] == 1, $sformatf("queue alone: %0d drops", count));
+    expect_true(pq_drop_vl == int'(pcf_vl(3, PQ_DEPTH)), $sformatf(
+                "queue alone: drop on VL %0h", pq_drop_vl));
     expect_true(u_pq.rec_count_r == PQ_CNT_W'(PQ_DEPTH), $sformatf(
                 "queue alone: count %0d after the drop", u_pq.rec_count_r));
 
@@ -1250,7 +1266,7 @@ module tb_protocol;
     foreach (want[i]) begin
       if ((pq_out[i].key != want[i].key) || (pq_out[i].marker != want[i].marker)
           || (pq_out[i].port != want[i].port) || (pq_out[i].cyc != want[i].cyc)
-          || (pq_out[i].memb != want[i].memb)) begin
+          || (pq_out[i].memb != want[i].memb) || (pq_out[i].vl != want[i].vl)) begin
         fail($sformatf(
              "queue alone: entry %0d released as key %0h marker %0d, expected %0h %0d",
              i,

@@ -50,8 +50,9 @@ Software uses [sw/fl_tte_regs.h](sw/fl_tte_regs.h).
 
 ## Building and testing
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3 and a
-C++ compiler. The test command, which CI runs through `.ci/run`, is:
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
+Python 3 and a C++ compiler. The test command, which CI runs through
+`.ci/run`, is:
 
 ```
 make ci
@@ -60,11 +61,16 @@ make ci
 It runs `lint` (Verilator `-Wall` and slang on the whole design), `elab`
 (Yosys elaboration, no latch, loop or multiply driven net), `test` (unit,
 top-level and cluster testbenches with assertions on, listed in
-`dv/*/tests.txt` and `dv/unit/*/tests.txt`) and `mutants-ci`. Tests that fail
-and are listed in [doc/known_issues.rst](doc/known_issues.rst) do not fail
-the run. Job counts come from `nproc`. Other targets: `make model` (protocol
-models, needs Debian's `rumur`), `make synth`, `make synth-unit UNIT=<name>`,
-`make pnr`, `make formal`, `make mutants`.
+`dv/*/tests.txt` and `dv/unit/*/tests.txt`), `coverage` (line, branch and
+cover-point coverage of the unit and top-level tests, merged and checked),
+`mutants-ci` (all 30 drawn mutants) and `formal-ci` (every SymbiYosys proof
+with a CPU limit each). Failing tests and missed cover points that are listed
+in [doc/known_issues.rst](doc/known_issues.rst) do not fail the run. Job
+counts come from `nproc`. Other targets: `make model` (protocol models, needs
+Debian's `rumur`), `make synth`, `make synth-unit UNIT=<name>`, `make pnr
+UNIT=<name>`, `make gls`, `make formal`, `make mutants`, `make
+coverage-report COVER_DAT=<dir>`. How coverage is taken is in
+[doc/verification.rst](doc/verification.rst).
 
 ## Measured results
 
@@ -79,7 +85,7 @@ not been met or measured are in [doc/known_issues.rst](doc/known_issues.rst).
 | unit: buffer manager | 10 | all pass |
 | unit: compression engine | 12 | all pass |
 | unit: protocol state machine | 19 | all pass |
-| top level | 36 | 34 pass, 2 listed as known failures |
+| top level | 52 | all pass |
 | cluster (six cores) | 16 | all pass |
 
 Figures from the top-level tests (each test prints a `RESULT` line):
@@ -176,14 +182,67 @@ flow sees flops, not a memory. The register block grew by 19,600 cells with
 the wider per-link drop queues.
 
 
+### Coverage (`make coverage`)
+
+Line and branch coverage of the RTL and the test plan's 132 cover points,
+over the unit and top-level suites. The cluster bench is built without
+coverage in CI, because coverage nearly doubles its CPU time.
+
+| run | lines | branches | cover points |
+|---|---|---|---|
+| unit and top-level suites | 97.5 % | 97.5 % | 113 of 132 |
+
+The 19 missed points are listed, each with its reason, in the known issues.
+
 ### Layout (`make pnr`)
 
-`make pnr` takes each unit alone through the OpenROAD flow with one config and
-SDC, at WC and BC, and `syn/check_pnr.py` fails on any negative slack,
-unrouted net, router DRC violation or missing report. No unit has finished
-the flow yet: the clock unit reached detailed routing and the forwarding unit
-global routing before the runs stopped. The units past 40,000 cells have no
-parameter yet that reduces them. See the known issues.
+`make pnr UNIT=<name>` takes one unit alone through the OpenROAD flow for
+ASAP7 at 425 MHz with the one config (`syn/config.mk`) and SDC
+(`syn/constraint.sdc`), timed at WC and BC. `syn/check_pnr.py` fails on a
+negative setup or hold slack at either corner, an unrouted net, a router DRC
+violation, a missing report, or a slack of a whole period or more (nothing
+timed).
+
+Port delays are referred to the clock pin of one core flop, not to the ideal
+clock. We take the SoC's clock tree to be balanced to ours, so after clock
+tree synthesis both ends of a port path see the same insertion delay at each
+corner. A virtual clock with one latency cannot follow the corner, because
+the forwarding unit's tree has about 540 ps of insertion delay at WC and
+360 ps at BC. Inputs have 706 ps maximum (30 % of the cycle) and 50 ps
+minimum delay, and outputs 706 ps and 20 ps.
+
+Units past about 40,000 cells are laid out at a reduced size set in
+`syn/config.mk` (cells from `make synth-unit` at that size):
+
+| unit | size in layout | cells at that size | cells at full size |
+|---|---|---|---|
+| clock | full | 9,258 | 9,258 |
+| forward | full | 11,898 | 11,898 |
+| ingress | one port (`PORT_INDEX 0`) | 24,553 | one instance per port |
+| regs | `NUM_PORTS 2` | 25,736 | 90,038 |
+| bufmgr | `NUM_PORTS 2` | 31,483 | 64,150 |
+| compress | `NUM_PTS 8` | 25,883 | 102,666 |
+| protocol | `PERMQ_DEPTH 4`, `CMPQ_DEPTH 2` | 43,316 | 79,861 |
+| egress | `NUM_PORTS 1` | 47,631 | 324,314 |
+
+| unit | size | cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | unrouted | DRC | hours | peak GB | result |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| clock | full | 9,258 | +36.6 | +74.8 | +899.8 | +42.0 | 0 | 0 | 1.15 | 3.4 | passes |
+| forward | full | 11,898 | | | | | | | | 1.2 | stops in global routing |
+
+The forwarding unit stops in global routing on congestion in the 4 um
+channels between its RAM macro columns (53 gcell edges over by one). The
+other units have not been laid out yet (see the known issues).
+
+### Gate level (`make gls`)
+
+On the previous landing's netlist (946,702 cells, zero-delay, no SDF),
+`make gls-rams` checks the RAM macro models against the wrappers (34,197
+reads, no mismatch) and `make gls-x` starts Icarus from X and finds
+`o_rx_tready`, `o_tx_tvalid`, `o_pready`, `o_pslverr`, `o_sync_valid` and
+`o_irq` known in every one of 6,000 cycles after reset (about 25 minutes).
+`make gls-test`, `tt_basic` on the netlist under Verilator, does not build on
+a 24 GB machine, so `make gls` fails (see the known issues).
 
 ### Protocol models (`make model`)
 
@@ -191,20 +250,35 @@ Both Murphi models finish with no error: the cold-start model in about 45 s
 and the cell-ownership model in about 15 s (earlier landing). What they check
 and leave out is in [doc/models.rst](doc/models.rst).
 
-### Formal proofs (`make formal`)
+### Formal proofs (`make formal-ci`)
 
-Nine SymbiYosys proofs. The permanence queue proof passes at 8 entries
-(k-induction, depth 3); at its real 32 entries the base case passes and
-induction did not finish in 3,000 s. The permanence order proof passes. The
-FIFO, arbiter, compression process and FTA proofs and the register table
-proof pass on this landing's RTL. The buffer manager proofs were not re-run.
-Each property also runs as concurrent SVA in Verilator (`make formal-sim`).
-`make formal` is not yet part of `make ci`.
+Every proof runs in CI with a limit of 900 CPU-s per solver process, and a
+limit hit fails it. Each property also runs as concurrent SVA in the unit
+testbench builds. Times were measured on a loaded 8-core machine.
 
-### Mutants (`make mutants`)
+| proof | size or depth | method | CPU-s | result |
+|---|---|---|---|---|
+| `fifo` | depth 4 and 3 | abc pdr, cover | 8 | pass |
+| `rr_arb` | 8, 9 and 18 requesters | abc pdr, cover | 92 | pass |
+| `buf_free` | induction depth 3 | k-induction, cover | 75 | pass |
+| `buf_release` | induction depth 2 | k-induction, cover | 463 | pass |
+| `cmp_fta` | induction depth 7 | k-induction, cover | 27 | pass |
+| `cmp_slots` | induction depth 4 | k-induction, cover | 35 | pass |
+| `regs_tbl` | | abc pdr, cover | 40 | pass |
+| `prot_order` | 6 entries, 8 data bits, depth 3 | k-induction, cover | about 325 | pass |
+| `permq` | 8 entries, depth 3 | k-induction, cover | 67 | pass |
 
-30 one-line faults are drawn in `dv/mutants/mutants.tsv`. Two protocol rows
-whose lines changed were redrawn (`make mutants-draw`). The 12 rows in the
-buffer manager, compression engine and protocol unit run in CI
-(`make mutants-ci`) and are all killed. The 18 in units tested at the top
-level have not been run.
+The permanence queue is proved at 8 of its 32 entries, and the buffer
+manager's link chain is left out of the ownership proof; the reasons are in
+the known issues.
+
+### Mutants (`make mutants-ci`)
+
+30 one-line faults are drawn in `dv/mutants/mutants.tsv` (deliberate test
+bugs, applied to a copy of the RTL). Each suite gets one copy with all of
+its rows, built once at -O1, and `+mutant=<row>` makes one row active at a
+time, so a mutant costs one run of its test. 27 rows are killed by their own
+test or by a second test named in the table, M24 is shown equivalent (its
+flag has no reader but an assertion), and M05 and M29 are waived with their
+reasons in the table. The whole run took about 640 CPU-s on a loaded
+machine.
