@@ -151,36 +151,75 @@ Post-synthesis static timing before placement at WC with an ideal clock and
 no wire parasitics, with the RAM arrays mapped to the PDK's fakeram and
 fakeregfile macros. Paths from `i_rst_n` are not timed before placement,
 because the top-level reset net is unbuffered there (set `FL_TIME_RESET=1`
-to time them). Unit runs take their unit alone (`make synth-unit
-UNIT=<name>`); the ingress row is one port. Rows marked "earlier" were run on
-the previous landing's RTL of that unit, whose logic changed little since.
+to time them). Both synthesis targets end with `syn/report_synth.py`, which
+splits a run by unit and submodule, counts flops by name in the netlist and
+classes each register by its declaration.
 
-| design | RTL | cells | macros | area (um2) | worst setup slack (ps) | worst path |
-|---|---|---|---|---|---|---|
-| fl_bufmgr | earlier | 63,840 | 76 | 67,753 | +137 | `i_rd` to `o_wr_ready` |
-| fl_clock | earlier | 9,599 | 0 | 1,329 | +285 | `i_load_valid` to the addend register |
-| fl_compress | this landing | 102,666 | 0 | 16,970 | +860 | `i_rec` to the first record stage |
-| fl_egress | this landing, before the skipped-instant drop | 324,314 | 88 | 80,549 | +71 | `i_tbl_valid` to the schedule RAM |
-| fl_forward | earlier | 11,930 | 34 | 21,500 | +235 | `i_tbl_valid` to `o_lkup_ready` |
-| fl_ingress (one port) | earlier | 24,955 | 4 | 4,708 | +863 | `i_rst_n` to `o_rx_tready` |
-| fl_protocol | this landing | not recorded | 0 | not recorded | +52 | `i_pcf_valid[0]` to `o_pcf_ready[7]` |
-| fl_regs | this landing | 90,038 | 32 | 20,436 | +670 | `i_paddr` to `o_prdata` |
-| fl_tte (whole design) | this landing | 946,702 | 262 | 264,653 | +566 | `u_egress/u_sched` init flag to a schedule RAM row select |
+The whole-design run below is of this landing's RTL before its last four
+changes (the packed order set in the protocol unit, the VL index carried
+through the synchronization engine, the event gating in egress and the
+register block, and memory inference switched back on). It took about 75
+minutes with 2 cores on a loaded machine.
 
-The whole design meets 425 MHz at WC before placement (minimum period
-1,787 ps). The worst hold check at BC with the ideal clock is -1.7 ps, into
-the read address of an egress release-queue register file. The whole design
-kept its hierarchy and took about 75 minutes to synthesize.
+| unit | cells | flops | RAM macros | area (um2) | flop area (um2) |
+|---|---|---|---|---|---|
+| fl_egress | 372,344 | 50,549 | 92 | 86,813 | 18,425 |
+| fl_ingress (eight ports) | 209,705 | 41,591 | 32 | 37,525 | 15,160 |
+| fl_compress | 105,919 | 26,982 | 0 | 17,375 | 9,835 |
+| fl_protocol | 92,416 | 18,962 | 0 | 14,324 | 6,912 |
+| fl_regs | 69,720 | 8,390 | 32 | 17,934 | 3,058 |
+| fl_bufmgr | 63,735 | 4,149 | 76 | 67,711 | 1,512 |
+| fl_forward | 10,693 | 1,088 | 34 | 21,439 | 397 |
+| fl_clock | 9,364 | 1,200 | 0 | 1,309 | 437 |
+| fl_tte top level | 1,478 | 226 | 0 | 200 | 82 |
+| whole design | 935,374 | 153,137 | 266 | 264,631 | 55,818 |
 
-Every unit also meets 425 MHz at WC on its own. The two paths that failed in
-the previous landing are fixed in the RTL: the per-link drop counters
-register their issue decision before the counter RAMs (regs -12 ps and the
-whole design's -610 ps before), and the clock load between the protocol
-engine and the clock is registered (protocol -54 ps before; the load path
-now has +555 ps). The compression sorter's stage arrays are packed, so the
-flow sees flops, not a memory. The register block grew by 19,600 cells with
-the wider per-link drop queues.
+The whole design meets 425 MHz at WC before placement with +474 ps (minimum
+period 1,879 ps). The worst path runs from the schedule walk's init flag to
+a schedule RAM row select in egress. The worst hold check at BC with the
+ideal clock is -1.7 ps, into the read address of an egress release-queue
+register file (the register file's 50 ps hold time against an ideal clock).
 
+The largest flop groups:
+
+| unit | register | bits | contents |
+|---|---|---|---|
+| fl_compress | `u_sorter` `data_r`, `tag_r` | 15,360 + 2,910 | sorting network stages |
+| fl_egress | `u_reader` `stage_word_r` | 8 x 1,536 | three prefetched words for the TT and the queue stage |
+| fl_ingress | `u_frame_fifo`, `u_word_fifo` | 8 x (1,344 + 1,296) | frame summaries and words, four entries each |
+| fl_egress | `u_reader` `fifo_r` | 8 x 1,024 | active frame word FIFO, four entries |
+| fl_egress | `u_pcf_queue` | 8 x 688 | PCF descriptor queue, four entries |
+| fl_regs | `u_port_drops` `count_r` | 4,608 | 144 drop counters of 32 bits |
+| fl_compress | `pts_r` | 4,096 | 32 points of each of four compression processes |
+| fl_protocol | `u_permq.u_order` `data_r` | 3,729 | permanence queue payload, 33 entries |
+
+None of these can go into a RAM wrapper as it stands. The FIFOs are four
+entries deep and show-ahead, and at that size the wrapper keeps them in flops
+(its macro threshold is 4,096 bits). The other groups are read or written
+several times per cycle. The per-port drop counters could move only with two
+RAM banks, update queues and read wait states (see the known issues).
+
+Each unit alone (`make synth-unit UNIT=<name>`), where the ingress row is one
+port. Rows marked "earlier" were run before this landing's changes to that
+unit.
+
+| design | RTL | cells | flops | macros | area (um2) | worst setup slack (ps) | worst path |
+|---|---|---|---|---|---|---|---|
+| fl_bufmgr | earlier | 64,150 | 4,234 | 76 | 67,669 | +131 | `i_rd` to `o_wr_ready` |
+| fl_clock | this landing | 9,258 | 1,200 | 0 | 1,294 | +221 | `i_step_valid` to the addend register |
+| fl_compress | earlier | 102,666 | | 0 | 16,970 | +860 | `i_rec` to the first record stage |
+| fl_egress | earlier | 324,314 | | 88 | 80,549 | +71 | `i_tbl_valid` to the schedule RAM |
+| fl_forward | this landing | 11,898 | 1,173 | 34 | 21,499 | +153 | `i_tbl_valid` to `o_lkup_ready` |
+| fl_ingress (one port) | earlier | 24,553 | 5,118 | 4 | 4,518 | +865 | `i_init_done` to `o_rx_tready` |
+| fl_protocol | earlier | 79,861 | 17,346 | 0 | 12,457 | +52 | `i_pcf_valid[0]` to `o_pcf_ready[7]` |
+| fl_regs | earlier | 90,038 | | 32 | 20,436 | +670 | `i_paddr` to `o_prdata` |
+
+At the reduced layout sizes (`make synth-unit` with the sizes in
+`syn/config.mk`): egress at one port 47,631 cells and +376 ps, bufmgr at two
+ports 31,483 cells and +379 ps, regs at two ports 25,736 cells and +906 ps
+(31,336 cells and +873 ps after the event gating, with memory inference on),
+compress at 8 points 25,883 cells and +874 ps, protocol at 4 permanence
+entries 43,316 cells and +109 ps.
 
 ### Coverage (`make coverage`)
 
