@@ -84,12 +84,14 @@ Missed targets and features not yet built
    * - item
      - state
    * - CI time
-     - ``.ci/run`` took 33 minutes on 8 cores, against an aim of 30. On 2
-       cores it is projected at about 85 minutes from the measured parts
-       (36 CPU-minutes of simulation builds, about 100 CPU-minutes for the
-       cluster suite) but has not been run there. The cluster suite's CPU
-       per cycle rises by about 40 % on a heavily loaded machine. A
-       ``--threads`` build of the cluster has not been measured.
+     - ``.ci/run`` took 38 minutes on 8 cores, against an aim of 30, with
+       coverage, the 30 mutants and the nine proofs now part of it. On 2
+       cores it is projected at about 90 minutes from the measured parts
+       (5,374 CPU-s of tests, about 40 CPU-minutes of simulation builds,
+       about 20 minutes of mutants and proofs) but has not been run there.
+       The cluster suite's CPU per cycle rises by about 40 % on a heavily
+       loaded machine. A ``--threads`` build of the cluster has not been
+       measured.
    * - hold before placement
      - ``make synth`` of the whole design meets 425 MHz at WC (+566 ps), but
        its hold check at BC with the ideal clock is -1.7 ps on a path into
@@ -189,7 +191,7 @@ Weaknesses
        probe that cleared a link counter 447 cycles after the boundary read
        the later egress counts, as the specification now allows.
    * - per-port drop counters
-     - Kept in flops (4,608 bits, about 58,000 cells in ``make synth``)
+     - Kept in flops (4,608 bits, about 46,000 cells in ``make synth``)
        because several increments can meet in one cycle. A RAM would need
        two banks with update queues, as the per-link counters have, and wait
        states on reads that the register map promises to answer at once.

@@ -123,27 +123,28 @@ The review cases (`babbling_sm`, `relayed_cs_two_hops`, `lying_cluster_time`,
 `lying_cm`, `staggered_power_up`, `clock_offset_seconds`, `cm_rejoin`,
 `remnant`, `cold_start`) pass with the same worst offset (49 to 53 ns).
 
-Cost, measured with six tests running at once on an 8-core machine (load
-about 12), `python3 dv/run_tests.py --suite cluster --jobs 6`:
+Cost, measured in the `.ci/run` below (`make test`, eight tests at once on
+an 8-core machine, load about 8 to 10):
 
 | test | cluster cycles | CPU-seconds | cluster cycles per CPU-second |
 |---|---|---|---|
-| each of `exp1` to `exp6`, `exp5_standard` | 1,451,542 | 516 to 580 | 2,500 to 2,810 |
-| `remnant` | 913,942 | 354 | 2,580 |
-| `babbling_sm`, `relayed_cs_two_hops`, `lying_cluster_time`, `lying_cm`, `staggered_power_up`, `cm_rejoin` | 720,742 | 272 to 287 | 2,500 to 2,650 |
-| `clock_offset_seconds` | 601,542 | 236 | 2,540 |
-| `cold_start` | 380,742 | 147 | 2,570 |
-| suite | | 6,094 | |
+| each of `exp1` to `exp6`, `exp5_standard` | 1,451,542 | 439 to 455 | 3,190 to 3,310 |
+| `remnant` | 913,942 | 277 | 3,300 |
+| `babbling_sm`, `relayed_cs_two_hops`, `lying_cluster_time`, `lying_cm`, `staggered_power_up`, `cm_rejoin` | 720,742 | 217 to 229 | 3,150 to 3,320 |
+| `clock_offset_seconds` | 601,542 | 183 | 3,280 |
+| `cold_start` | 380,742 | 116 | 3,280 |
+| suite | | 5,034 | |
 
 The same binary costs about 40 % more CPU per cycle at a load of 15 to 19
-than at 10, so figures depend on the machine's load. The previous landing ran
-about 1,215 cluster cycles per second. The simulation builds take about 36
-CPU-minutes (units, top and cluster). A full `.ci/run` in a fresh clone with
-an empty HOME took 1,993 s (33 minutes) on 8 cores and passed, with the test
-suites taking 1,118 s of it; that run predates the four protocol mutants,
-which add a few minutes. On 2 cores `make ci` is projected from the same
-parts at about 85 minutes; it has not been run there.
+than at 10, so figures depend on the machine's load. The previous landing's
+suite took 6,094 CPU-s at a load of about 12.
 
+A full `.ci/run` in a fresh clone with an empty HOME, which runs lint, elab,
+the 109 tests, coverage, the 30 mutants and the nine proofs, took 2,278 s
+(38 minutes) on 8 cores and passed. The test suites took 901 s of it and
+5,374 CPU-s. On 2 cores it is projected from the same parts at about 90
+minutes (the tests about 45, the simulation builds about 20, mutants and
+proofs about 20); it has not been run there.
 
 ### Synthesis (`make synth`, ASAP7, slow corner WC, 425 MHz)
 
