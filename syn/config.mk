@@ -92,7 +92,9 @@ export ADDER_MAP_FILE =
 export CORE_UTILIZATION  ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       ?= 2
-export MACRO_PLACE_HALO   = 2 2
+# Macros keep 5 um clear on each side. At 2 um the forwarding unit's global routing
+# overflowed in the channels between its RAM macro columns.
+export MACRO_PLACE_HALO   = 5 5
 
 # CLOCK TREE
 # Dummy loads are off because CTS can put one over a RAM macro, where detailed
