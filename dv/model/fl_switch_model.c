@@ -15,6 +15,14 @@
 #define MIN_FRAME       60
 #define MAX_FRAME       1514
 
+/* Release takes, in cycles. A per-link counter access holds new releases back for up to
+   13 cycles, and the slack is an allowance for the offer and take pipeline around the
+   one-a-cycle estimate. */
+#define SWEEP_CYCLES    3
+#define LINK_HOLD       13
+#define RELEASE_SLACK   16
+#define OVERRUN_LAG     64
+
 #define IRQ_DROP        0x01
 #define IRQ_SWAP_DONE   0x02
 #define IRQ_INIT_DONE   0x20
@@ -152,6 +160,16 @@ typedef struct {
   int dest;  /* copies expected on the egress streams */
   int pending;  /* copies still holding cells */
   int cells;
+  int queued;     /* a copy dropped at egress or released behind others, so the take waits */
+  int returning;  /* last copy gone, release take not yet certain */
+  int open;       /* fates the design may take, bit per reason and bit 0 for none */
+  int mask;
+  long long busy_before[NP];
+  long long busy_set[NP];
+  int ring[NP];
+  int policer;
+  uint64_t tat_before;
+  uint64_t tat_after;
   long long first_cycle;
   long long last_cycle;
   long long instant[NP];
@@ -161,6 +179,7 @@ typedef struct {
 
 typedef struct {
   long long at;  /* synchronized ns */
+  double offer;  /* when the release reaches the take, synchronized ns */
   int id;
   int port;
 } fsm_event_t;
@@ -208,6 +227,12 @@ static struct {
   fsm_event_t *events;
   int num_events;
   int cap_events;
+  /* cell return after egress drops */
+  long long now_ns;
+  double release_end;  /* all releases offered so far are taken by then */
+  int *returning;
+  int num_returning;
+  int cap_returning;
 } S;
 
 static char err_text[512];
@@ -256,10 +281,18 @@ static long long cluster_len(void) {
 static int role(void) { return (int)(reg(A_CTRL) & 3u); }
 static int engine_en(void) { return (int)((reg(A_CTRL) >> 8) & 1u); }
 
+static double period_ns(void);
+
 static void count_drop(int port, int reason, int vl_known, int vl_idx) {
   if (S.drops[port][reason] != 0xFFFFFFFFu) S.drops[port][reason]++;
   if (vl_known && S.link[vl_idx] != 0xFFFFFFFFu) S.link[vl_idx]++;
   S.irq |= IRQ_DROP;
+}
+
+/* A saturated counter no longer shows which drops it holds, so it stays */
+static void uncount_drop(int port, int reason, int vl_known, int vl_idx) {
+  if (S.drops[port][reason] != 0xFFFFFFFFu && S.drops[port][reason]) S.drops[port][reason]--;
+  if (vl_known && S.link[vl_idx] != 0xFFFFFFFFu && S.link[vl_idx]) S.link[vl_idx]--;
 }
 
 static void release_cells(fsm_frame_t *f) {
@@ -282,23 +315,64 @@ static fsm_frame_t *frame_at(int id) {
   return &S.frames[id];
 }
 
-static void push_event(long long at, int id, int port) {
+static void push_event(long long at, double offer, int id, int port) {
   if (S.num_events == S.cap_events) {
     S.cap_events = S.cap_events ? 2 * S.cap_events : 64;
     S.events = (fsm_event_t *)realloc(S.events, sizeof(fsm_event_t) * (size_t)S.cap_events);
   }
   S.events[S.num_events].at = at;
+  S.events[S.num_events].offer = offer;
   S.events[S.num_events].id = id;
   S.events[S.num_events].port = port;
   S.num_events++;
 }
 
-static void copy_gone(fsm_frame_t *f, int port) {
-  f->pending &= ~(1 << port);
-  if (!f->pending) {
-    release_cells(f);
-    forget_bytes(f);
+/* RELEASE TAKES */
+/* One take a cycle from all ports while any release waits, so every release offered so
+   far is taken once this busy period ends, whatever order the ports are served in. */
+static void offer_release(double at) {
+  if (S.release_end < at) S.release_end = at;
+  S.release_end += period_ns();
+}
+
+static void hold_releases(void) {
+  if (S.release_end > S.now_ns) S.release_end += LINK_HOLD * period_ns();
+}
+
+static void return_later(int id) {
+  if (S.num_returning == S.cap_returning) {
+    S.cap_returning = S.cap_returning ? 2 * S.cap_returning : 256;
+    S.returning = (int *)realloc(S.returning, sizeof(int) * (size_t)S.cap_returning);
   }
+  S.returning[S.num_returning++] = id;
+  S.frames[id].returning = 1;
+}
+
+static int returning_cells(void) {
+  int i, n = 0;
+  for (i = 0; i < S.num_returning; i++) n += S.frames[S.returning[i]].cells;
+  return n;
+}
+
+static void settle_returns(long long now) {
+  int i;
+  if (!S.num_returning || now <= S.release_end + RELEASE_SLACK * period_ns()) return;
+  for (i = 0; i < S.num_returning; i++) {
+    fsm_frame_t *f = &S.frames[S.returning[i]];
+    f->returning = 0;
+    release_cells(f);
+  }
+  S.num_returning = 0;
+}
+
+/* Cells of a frame with a copy dropped at egress stay charged until the take */
+static void copy_gone(fsm_frame_t *f, int port) {
+  if (!(f->pending & (1 << port))) return;
+  f->pending &= ~(1 << port);
+  if (f->pending) return;
+  forget_bytes(f);
+  if (f->queued && f->cells) return_later((int)(f - S.frames));
+  else release_cells(f);
 }
 
 /* First instant after t in one bank, for one slot or for any slot when slot < 0 */
@@ -348,7 +422,7 @@ static void skip_instants(long long from, long long to) {
       count_drop(f->port, FSM_TT_LATE, 1, f->vl_idx);
       f->dest &= ~(1 << q);
       if (S.slot_busy[q][f->slot] > to) S.slot_busy[q][f->slot] = to;
-      push_event(to, id, q);
+      push_event(to, (double)to, id, q);
     }
   }
 }
@@ -363,6 +437,7 @@ void fsm_reset(void) {
   for (i = 0; i < S.num_frames; i++) free(S.frames[i].bytes);
   free(S.frames);
   free(S.events);
+  free(S.returning);
   memset(&S, 0, sizeof(S));
   for (i = 0; i < NUM_REGS; i++)
     if (reg_table[i].addr < 0x200) S.regs[reg_table[i].addr >> 2] = reg_table[i].reset;
@@ -401,23 +476,77 @@ void fsm_engine_step(long long cycle, long long delta_ns) {
 
 long long fsm_swap_due(void) { return S.swap_pending ? S.swap_due : -1; }
 
+static int by_offer(const void *a, const void *b) {
+  double x = ((const fsm_event_t *)a)->offer;
+  double y = ((const fsm_event_t *)b)->offer;
+  return x < y ? -1 : x > y;
+}
+
+static int by_port(const void *a, const void *b) {
+  const fsm_event_t *x = (const fsm_event_t *)a;
+  const fsm_event_t *y = (const fsm_event_t *)b;
+  if (x->at != y->at) return x->at < y->at ? -1 : 1;
+  return x->port - y->port;
+}
+
+static int aged(const fsm_event_t *v) {
+  fsm_frame_t *f = frame_at(v->id);
+  return f && f->copy_reason[v->port] == FSM_TT_AGED;
+}
+
+/* The aging sweep visits a port's slots at three cycles each, in no fixed order. The k-th
+   of n copies aged on a port is offered no later than after 256 - n slots without one and
+   k - 1 with one, and the model takes that bound. */
+static void sweep_offers(fsm_event_t *v, int n) {
+  int i = 0;
+  qsort(v, (size_t)n, sizeof(fsm_event_t), by_port);
+  while (i < n) {
+    int j = i;
+    int count = 0;
+    int k;
+    while (j < n && v[j].at == v[i].at && v[j].port == v[i].port) count += aged(&v[j++]);
+    for (k = i; k < j; k++)
+      if (aged(&v[k])) v[k].offer = v[k].at + SWEEP_CYCLES * (NUM_SLOTS - --count) * period_ns();
+    i = j;
+  }
+}
+
 void fsm_advance(long long cycle) {
   long long now = fsm_sync_ns(cycle);
   int i = 0;
+  int due = 0;
+  if (now > S.now_ns) S.now_ns = now;
   if (S.swap_pending && now >= S.swap_due) {
     S.bank ^= 1;
     S.swap_pending = 0;
     S.irq |= IRQ_SWAP_DONE;
   }
+
+  /* due drops to the front, offered to the takes in time order */
   while (i < S.num_events) {
     if (S.events[i].at <= now) {
-      fsm_frame_t *f = frame_at(S.events[i].id);
-      if (f) copy_gone(f, S.events[i].port);
-      S.events[i] = S.events[--S.num_events];
-    } else {
-      i++;
+      fsm_event_t t = S.events[i];
+      S.events[i] = S.events[due];
+      S.events[due++] = t;
+    }
+    i++;
+  }
+  sweep_offers(S.events, due);
+  qsort(S.events, (size_t)due, sizeof(fsm_event_t), by_offer);
+  for (i = 0; i < due; i++) {
+    fsm_frame_t *f = frame_at(S.events[i].id);
+    if (f && (f->pending & (1 << S.events[i].port))) {
+      offer_release(S.events[i].offer);
+      f->queued = 1;
+      copy_gone(f, S.events[i].port);
     }
   }
+  if (due) {
+    memmove(S.events, S.events + due, sizeof(fsm_event_t) * (size_t)(S.num_events - due));
+    S.num_events -= due;
+  }
+
+  settle_returns(now);
 }
 
 /* REGISTERS */
@@ -474,6 +603,7 @@ int fsm_reg_write(int addr, int data, int strb, long long cycle) {
   int i;
   fsm_advance(cycle);
   if (!fsm_mapped(addr)) return 1;
+  if (addr >= W_LINK) hold_releases();
 
   /* table windows */
   entry = table_entry(addr);
@@ -547,6 +677,7 @@ int fsm_reg_read(int addr, long long cycle, int *data, int *exact) {
   *data = 0;
   *exact = 1;
   if (!fsm_mapped(addr)) return 1;
+  if (addr >= W_LINK) hold_releases();
 
   entry = table_entry(addr);
   if (entry) {
@@ -608,6 +739,7 @@ int fsm_reg_read(int addr, long long cycle, int *data, int *exact) {
       break;
     case A_FREE_CELLS:
       v = (uint32_t)S.free_cells;
+      *exact = !S.num_returning;
       break;
     default:
       if (reg_table[i].kind == FSM_REG_RO) v = reg_table[i].reset;
@@ -629,28 +761,142 @@ static int new_frame(void) {
   return S.num_frames++;
 }
 
-/* Cell allocation, one cell at a time as the bytes arrive */
-static int allocate(fsm_frame_t *f, uint64_t e) {
-  int quota_cls = (int)(reg(A_QUOTA_TT + 4 * f->cls) & 0x3FF);
+/* ALLOCATION */
+/* Returned cells credited to an arrival, by the limits it is checked against */
+enum { CREDIT_CLASS, CREDIT_PORT, CREDIT_VL, CREDIT_POOL };
+#define NO_LIMIT  0x3FFFFFFF
+#define FATE_CAP  1024
+
+static int cells_of(const fsm_frame_t *f) { return (f->len + CELL_BYTES - 1) / CELL_BYTES; }
+
+/* Room left on the class, port and VL quotas and in the pool, in cells */
+static void room_left(const fsm_frame_t *f, uint64_t e, const int credit[4], int room[4]) {
   uint32_t pq = reg(A_PORT_BASE + 32 * f->port + 4);
+  int quota_cls = (int)(reg(A_QUOTA_TT + 4 * f->cls) & 0x3FF);
   int quota_vl = (int)((e >> 50) & 0x3FF);
-  int reserve = (int)(reg(A_TT_RESERVE) & 0x3FF);
-  int need = (f->len + CELL_BYTES - 1) / CELL_BYTES;
-  int k;
-  for (k = 0; k < need; k++) {
-    int quota = S.held_class[f->cls] >= quota_cls;
-    if (f->cls == 1 && S.held_port_rc[f->port] >= (int)(pq & 0x3FF)) quota = 1;
-    if (f->cls == 2 && S.held_port_be[f->port] >= (int)((pq >> 16) & 0x3FF)) quota = 1;
-    if (quota_vl && S.held_vl[f->vl_idx] >= quota_vl) quota = 1;
-    if (quota) return FSM_QUOTA;
-    if (S.free_cells == 0 || (f->cls != 0 && S.free_cells <= reserve)) return FSM_BUFFER_FULL;
-    S.free_cells--;
-    S.held_class[f->cls]++;
-    if (f->cls == 1) S.held_port_rc[f->port]++;
-    if (f->cls == 2) S.held_port_be[f->port]++;
-    S.held_vl[f->vl_idx]++;
-    f->cells++;
+  room[0] = quota_cls - S.held_class[f->cls] + credit[CREDIT_CLASS];
+  room[1] = NO_LIMIT;
+  if (f->cls == 1) room[1] = (int)(pq & 0x3FF) - S.held_port_rc[f->port];
+  if (f->cls == 2) room[1] = (int)((pq >> 16) & 0x3FF) - S.held_port_be[f->port];
+  if (f->cls != 0) room[1] += credit[CREDIT_PORT];
+  room[2] = quota_vl ? quota_vl - S.held_vl[f->vl_idx] + credit[CREDIT_VL] : NO_LIMIT;
+  room[3] = S.free_cells + credit[CREDIT_POOL];
+  if (f->cls != 0) room[3] -= (int)(reg(A_TT_RESERVE) & 0x3FF);
+}
+
+/* Cells are taken one at a time as the bytes arrive. Cell k fails a limit once k reaches
+   its room, and the quotas are checked before the pool. */
+static int allocation_fate(const fsm_frame_t *f, uint64_t e, const int credit[4]) {
+  int room[4];
+  int quota;
+  int need = cells_of(f);
+  room_left(f, e, credit, room);
+  quota = room[0] < room[1] ? room[0] : room[1];
+  if (room[2] < quota) quota = room[2];
+  if (quota >= need && room[3] >= need) return 0;
+  return quota <= room[3] ? FSM_QUOTA : FSM_BUFFER_FULL;
+}
+
+/* Pending returns by what they credit: 0 the pool only, 1 the class, 2 the class and the
+   port quota, 3 also the VL */
+static int credit_fate(const fsm_frame_t *f, uint64_t e, const int amount[4]) {
+  int credit[4];
+  credit[CREDIT_VL] = amount[3];
+  credit[CREDIT_PORT] = amount[2] + amount[3];
+  credit[CREDIT_CLASS] = amount[1] + credit[CREDIT_PORT];
+  credit[CREDIT_POOL] = amount[0] + credit[CREDIT_CLASS];
+  return allocation_fate(f, e, credit);
+}
+
+/* Allocation fates over every set of pending returns that may have been taken, bit 0 for
+   success. Only sums of a few cells can move a fate, and a limit with more room than that
+   is decided by the whole amount, so each category tries its small subset sums and its
+   total. Returns the fate with every return taken. */
+static int allocation_fates(const fsm_frame_t *f, uint64_t e, int *fates) {
+  static unsigned char reach[4][FATE_CAP + 1];
+  static int values[4][FATE_CAP + 2];
+  int count[4];
+  int total[4] = {0, 0, 0, 0};
+  int none[4] = {0, 0, 0, 0};
+  int room[4];
+  int amount[4];
+  int need = cells_of(f);
+  int cap = 0;
+  int strict;
+  int c, i, v, i0, i1, i2, i3;
+
+  room_left(f, e, none, room);
+  for (c = 0; c < 4; c++)
+    if (room[c] != NO_LIMIT && need - 1 - room[c] > cap) cap = need - 1 - room[c];
+  if (cap > FATE_CAP) cap = FATE_CAP;
+
+  /* subset sums per category */
+  for (c = 0; c < 4; c++) {
+    memset(reach[c], 0, (size_t)cap + 1);
+    reach[c][0] = 1;
   }
+  for (i = 0; i < S.num_returning; i++) {
+    const fsm_frame_t *g = &S.frames[S.returning[i]];
+    int w = g->cells;
+    if (g->cls != f->cls) c = 0;
+    else if (g->vl_idx == f->vl_idx) c = 3;
+    else if (f->cls != 0 && g->port == f->port) c = 2;
+    else c = 1;
+    total[c] += w;
+    for (v = cap; v >= w; v--) reach[c][v] |= reach[c][v - w];
+  }
+  for (c = 0; c < 4; c++) {
+    count[c] = 0;
+    for (v = 0; v <= cap && v <= total[c]; v++)
+      if (reach[c][v]) values[c][count[c]++] = v;
+    if (total[c] > cap) values[c][count[c]++] = total[c];
+  }
+
+  strict = credit_fate(f, e, total);
+  *fates = 1 << strict;
+
+  /* QUOTA needs little credit on the limit that binds, and the rest returned helps it */
+  amount[0] = total[0];
+  for (i3 = 0; i3 < count[3] && !(*fates & (1 << FSM_QUOTA)); i3++)
+    for (i2 = 0; i2 < count[2] && !(*fates & (1 << FSM_QUOTA)); i2++)
+      for (i1 = 0; i1 < count[1] && !(*fates & (1 << FSM_QUOTA)); i1++) {
+        amount[1] = values[1][i1];
+        amount[2] = values[2][i2];
+        amount[3] = values[3][i3];
+        if (credit_fate(f, e, amount) == FSM_QUOTA) *fates |= 1 << FSM_QUOTA;
+      }
+
+  /* BUFFER_FULL needs the pool short, so only small sums in every category */
+  for (i0 = 0; i0 < count[0] && !(*fates & (1 << FSM_BUFFER_FULL)); i0++)
+    for (i1 = 0; i1 < count[1] && !(*fates & (1 << FSM_BUFFER_FULL)); i1++)
+      for (i2 = 0; i2 < count[2] && !(*fates & (1 << FSM_BUFFER_FULL)); i2++)
+        for (i3 = 0; i3 < count[3] && !(*fates & (1 << FSM_BUFFER_FULL)); i3++) {
+          amount[0] = values[0][i0];
+          amount[1] = values[1][i1];
+          amount[2] = values[2][i2];
+          amount[3] = values[3][i3];
+          if (room[3] + amount[0] + amount[1] + amount[2] + amount[3] >= need) break;
+          if (credit_fate(f, e, amount) == FSM_BUFFER_FULL) *fates |= 1 << FSM_BUFFER_FULL;
+        }
+  return strict;
+}
+
+/* The strict fate, with every pending return taken, decides the cells the model holds */
+static int allocate(fsm_frame_t *f, uint64_t e) {
+  int none[4] = {0, 0, 0, 0};
+  int fates = 0;
+  int reason;
+  if (S.num_returning) reason = allocation_fates(f, e, &fates);
+  else reason = allocation_fate(f, e, none);
+  if (fates & (fates - 1)) f->open = fates;
+  if (reason) return reason;
+
+  f->cells = cells_of(f);
+  S.free_cells -= f->cells;
+  S.held_class[f->cls] += f->cells;
+  if (f->cls == 1) S.held_port_rc[f->port] += f->cells;
+  if (f->cls == 2) S.held_port_be[f->port] += f->cells;
+  S.held_vl[f->vl_idx] += f->cells;
   return 0;
 }
 
@@ -687,12 +933,21 @@ static void place_tt(int id, uint64_t e) {
   long long aged_at = (t / cluster + 2) * cluster;
   int mask = (int)((e >> 20) & 0xFF);
   int q;
+  f->mask = mask;
+  for (q = 0; q < NP; q++) {
+    f->busy_before[q] = S.slot_busy[q][f->slot];
+    f->ring[q] = -1;
+  }
   for (q = 0; q < NP; q++) {
     long long at;
     if (!(mask & (1 << q))) continue;
+
+    /* the slot is seen busy at egress, up to 64 cycles after the last beat */
     if (S.slot_busy[q][f->slot] > t) {
       f->copy_reason[q] = FSM_TT_OVERRUN;
       count_drop(f->port, FSM_TT_OVERRUN, 1, f->vl_idx);
+      offer_release(t + OVERRUN_LAG * period_ns());
+      f->queued = 1;
       continue;
     }
     at = first_instant(q, f->slot, t);
@@ -701,7 +956,7 @@ static void place_tt(int id, uint64_t e) {
       count_drop(f->port, FSM_TT_AGED, 1, f->vl_idx);
       S.slot_busy[q][f->slot] = aged_at;
       f->pending |= 1 << q;
-      push_event(aged_at, id, q);
+      push_event(aged_at, (double)aged_at, id, q);
       continue;
     }
     S.slot_busy[q][f->slot] = at;
@@ -720,9 +975,10 @@ static void place_tt(int id, uint64_t e) {
         f->copy_reason[q] = FSM_TT_LATE;
         count_drop(f->port, FSM_TT_LATE, 1, f->vl_idx);
         f->pending |= 1 << q;
-        push_event(at + (long long)window + 1, id, q);
+        push_event(at + (long long)window + 1, (double)(at + (long long)window + 1), id, q);
         continue;
       }
+      f->ring[q] = S.tt_next[q];
       S.tt_start[q][S.tt_next[q]] = at;
       S.tt_end[q][S.tt_next[q]] = at + wire_ns(f->len);
       S.tt_next[q] = (S.tt_next[q] + 1) & 15;
@@ -732,9 +988,11 @@ static void place_tt(int id, uint64_t e) {
     f->dest |= 1 << q;
     f->pending |= 1 << q;
   }
+  for (q = 0; q < NP; q++) f->busy_set[q] = S.slot_busy[q][f->slot];
   if (!f->pending) {
-    release_cells(f);
     forget_bytes(f);
+    if (f->queued && f->cells) return_later(id);
+    else release_cells(f);
   }
 }
 
@@ -802,10 +1060,16 @@ int fsm_frame_in(int port, const unsigned char *data, int len, int tuser,
       uint64_t t = (uint64_t)fsm_free_ns(first_cycle);
       uint64_t incr = p & 0xFFFFFFFFu;
       uint64_t limit = p >> 32;
+      f->policer = j;
+      f->tat_before = S.tat[j];
       if (S.tat[j] <= t + limit) S.tat[j] = (S.tat[j] > t ? S.tat[j] : t) + incr;
       else f->reason = FSM_RC_CONTRACT;
+      f->tat_after = S.tat[j];
     }
     if (f->reason) release_cells(f);
+
+    /* a successful allocation stands for the fate the later checks gave */
+    if (f->open & 1) f->open = (f->open & ~1) | (1 << f->reason);
   }
 
   if (f->reason) {
@@ -823,6 +1087,64 @@ int fsm_frame_in(int port, const unsigned char *data, int len, int tuser,
     if (!f->pending) forget_bytes(f);
   }
   return id;
+}
+
+/* FATES THAT WAIT ON A RELEASE TAKE */
+int fsm_frame_open(int id) {
+  fsm_frame_t *f = frame_at(id);
+  return f ? f->open : 0;
+}
+
+/* Takes back what an accepted frame did: cells, policer, slots and its copies' drops */
+static void withdraw(fsm_frame_t *f) {
+  int q;
+  if (f->cls == 1 && S.tat[f->policer] == f->tat_after) S.tat[f->policer] = f->tat_before;
+  else if (f->cls == 1) S.warnings++;
+  if (f->cls == 0) {
+    for (q = 0; q < NP; q++) {
+      int r = f->copy_reason[q];
+      if (!(f->mask & (1 << q))) continue;
+      if (r) uncount_drop(f->port, r, 1, f->vl_idx);
+      if (S.slot_busy[q][f->slot] == f->busy_set[q]) S.slot_busy[q][f->slot] = f->busy_before[q];
+      else S.warnings++;
+      if (f->ring[q] >= 0 && S.tt_start[q][f->ring[q]] == f->instant[q])
+        S.tt_end[q][f->ring[q]] = 0;
+      f->copy_reason[q] = 0;
+      f->instant[q] = -1;
+    }
+  }
+  if (f->returning) {
+    int i;
+    for (i = 0; i < S.num_returning; i++)
+      if (&S.frames[S.returning[i]] == f) S.returning[i] = S.returning[--S.num_returning];
+    f->returning = 0;
+  }
+  release_cells(f);
+  forget_bytes(f);
+  f->dest = 0;
+  f->pending = 0;
+  f->queued = 0;
+}
+
+int fsm_frame_settle(int id, int reason) {
+  fsm_frame_t *f = frame_at(id);
+  if (!f) return 1;
+  if (!f->open) return reason != f->reason;
+  if (reason < 0 || reason > 31 || !(f->open & (1 << reason))) return 1;
+  f->open = 0;
+  if (reason == f->reason) return 0;
+  if (f->reason) uncount_drop(f->port, f->reason, 1, f->vl_idx);
+  else withdraw(f);
+  f->reason = reason;
+  count_drop(f->port, reason, 1, f->vl_idx);
+  return 0;
+}
+
+int fsm_cells_returning(void) { return returning_cells(); }
+
+long long fsm_return_due(void) {
+  if (!S.num_returning) return -1;
+  return (long long)(S.release_end + RELEASE_SLACK * period_ns()) + 1;
 }
 
 int fsm_frame_reason(int id) {
@@ -904,7 +1226,14 @@ int fsm_check_egress(int id, int port, const unsigned char *data, int len,
 void fsm_copy_done(int id, int port, long long cycle) {
   fsm_frame_t *f = frame_at(id);
   fsm_advance(cycle);
-  if (f && (f->pending & (1 << port))) copy_gone(f, port);
+  if (f && (f->pending & (1 << port))) {
+    double at = (double)fsm_sync_ns(cycle);
+
+    /* behind other releases, the take of a sent copy also waits */
+    if (S.release_end > at) f->queued = 1;
+    offer_release(at);
+    copy_gone(f, port);
+  }
 }
 
 int fsm_copy_late(int id, int port) {
@@ -914,6 +1243,8 @@ int fsm_copy_late(int id, int port) {
   f->copy_reason[port & 7] = FSM_TT_LATE;
   count_drop(f->port, FSM_TT_LATE, 1, f->vl_idx);
   f->dest &= ~bit;
+  offer_release((double)S.now_ns);
+  f->queued = 1;
   copy_gone(f, port & 7);
   return 0;
 }
@@ -937,6 +1268,6 @@ int fsm_drop_count(int port, int reason) { return (int)S.drops[port & 7][reason 
 
 int fsm_link_drop_count(int vl_index) { return (int)S.link[vl_index & 0xFFF]; }
 
-int fsm_free_cells(void) { return S.free_cells; }
+int fsm_free_cells(void) { return S.free_cells + returning_cells(); }
 
 int fsm_model_warnings(void) { return S.warnings; }

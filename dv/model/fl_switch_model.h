@@ -75,11 +75,15 @@ int fsm_copy_late(int id, int port);
 long long fsm_next_instant(int port, long long sync_ns);
 const char *fsm_error(void);
 const char *fsm_reason_name(int reason);
+int fsm_frame_open(int id);
+int fsm_frame_settle(int id, int reason);
 
 /* COUNTS */
 int fsm_drop_count(int port, int reason);
 int fsm_link_drop_count(int vl_index);
 int fsm_free_cells(void);
+int fsm_cells_returning(void);
+long long fsm_return_due(void);
 int fsm_model_warnings(void);
 
 #ifdef __cplusplus
