@@ -222,8 +222,10 @@ the unit contracts only.
      - major
      - The specification states that cells and charges return at the
        release take, with the bound after an aging sweep. The switch model
-       still returns them at the drop (listed).
-     - not covered (listed)
+       holds them until its bound on the release takes and accepts either
+       fate inside it.
+     - ``top/return_vl_quota``, ``top/return_class_quota``,
+       ``top/return_pool``, ``top/return_after_bound``
    * - C2
      - Software clears a link counter 447 cycles after an aging boundary
        and later reads counts of drops that happened before the clear.

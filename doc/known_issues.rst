@@ -182,14 +182,16 @@ Weaknesses
        the forwarding unit answers in 3 and 5.
    * - cell return after an egress drop
      - Cells and quota charges of a copy dropped at egress return when the
-       buffer manager takes its release, up to about 2,048 cycles after an
-       aging sweep (as the specification states). The switch model returns
-       them at the drop, so it is stricter than the specification there, and
-       no test in the suite sends into that window. A probe that did (a VL
-       at its cell quota receiving a frame 1,800 ns after 192 frames aged)
-       saw the new frame dropped as QUOTA where the model accepted it, and a
-       probe that cleared a link counter 447 cycles after the boundary read
-       the later egress counts, as the specification now allows.
+       buffer manager takes its release. The switch model holds them until
+       its own bound on the release takes (2,066 cycles after the boundary
+       for a full sweep of 2,047 copies, of which 16 cycles are the model's
+       allowance for the offer and take pipeline, since the specification
+       says only "about 2,048") and allows either fate for an arrival that a
+       pending return could change. Only the four ``top/return_*`` tests
+       settle such a fate, so in the other tests the model's strict
+       prediction stands. The model still counts an egress drop, and sets
+       DROP, when it predicts the drop, not at the release take, so counter
+       reads in between are not compared.
    * - per-port drop counters
      - Kept in flops (4,608 bits, about 46,000 cells in ``make synth``)
        because several increments can meet in one cycle. A RAM would need
