@@ -207,6 +207,7 @@ module fl_prot_fsm
   logic                       synced_state;
   logic                       new_cycle;
   logic                       marker_start;
+  logic                       marker_busy;
   logic                       marker_skip;
   logic         [CYCLE_W-1:0] marker_cycle;
 
@@ -306,7 +307,10 @@ module fl_prot_fsm
         disp_done_nxt = 1'b1;
         in_req        = (tm_ctime_r < i_late);
       end
-      if (synced_state && tm_valid && !cp_done_nxt && (tm_ctime_r >= i_arm)) begin
+      // A new marker waits while the last one is still on its way into the
+      // ordered set, so that a marker is never overwritten. Software steps
+      // can make several in the time one waits there.
+      if (synced_state && tm_valid && !marker_busy && !cp_done_nxt && (tm_ctime_r >= i_arm)) begin
         cp_done_nxt  = 1'b1;
         marker_start = 1'b1;
         marker_skip  = skip_nxt;
@@ -520,6 +524,7 @@ module fl_prot_fsm
     end
   end
 
+  assign marker_busy    = marker_pend_r || (marker_calc_r != '0);
   assign o_marker_valid = marker_pend_r;
   assign o_marker_key   = marker_key_r;
 
@@ -646,6 +651,9 @@ module fl_prot_fsm
   a_disabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !active |=> state_r == PST_DISABLED)
   else $error("fl_prot_fsm: engine off but state not DISABLED");
+  a_marker_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) marker_calc_r[1] |-> !marker_pend_r)
+  else $error("fl_prot_fsm: correction marker overwritten before the set took it");
   a_one_in :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_req |-> !disp_done_r || new_cycle)
   else $error("fl_prot_fsm: second IN in one integration cycle");

@@ -120,10 +120,8 @@ class prot_model;
   bit              cp_done;
   bit              skip;
   bit              win_open;
-  bit              marker_armed;
+  m_event_t        markers        [$];  // armed correction points, oldest first
   longint          marker_time;
-  bit              marker_skip;
-  int              marker_cycle;
   bit              await_load;
   longint          ca_ref;
   longint          trim;
@@ -476,6 +474,7 @@ class prot_model;
   function void process_sm(m_event_t e, longint now, longint ctime, int cycle, longint cluster);
     int cnt;
     if (e.marker) begin
+      marker_time = e.tp;
       if (e.mcycle == cur_cycle) begin
         win_open = 0;
       end
@@ -550,7 +549,6 @@ class prot_model;
   // ONE CYCLE
   function void step(longint now, longint ctime, int cycle, longint cluster);
     m_event_t due[$];
-    m_event_t mk;
     now_r = now;
     if (!active) begin
       return;
@@ -580,21 +578,17 @@ class prot_model;
         end
       end
       if (synced() && !cp_done && (ctime >= ts + pi - ARM_FX)) begin
-        cp_done      = 1;
-        marker_armed = 1;
-        marker_time  = now - (ctime - (ts + pi));
-        marker_skip  = skip;
-        marker_cycle = cur_cycle;
+        m_event_t mk;
+        cp_done   = 1;
+        mk.tp     = now - (ctime - (ts + pi));
+        mk.marker = 1;
+        mk.skip   = skip;
+        mk.mcycle = cur_cycle;
+        markers.push_back(mk);
       end
     end
 
     // released points
-    if (marker_armed) begin
-      mk.tp     = marker_time;
-      mk.marker = 1;
-      mk.skip   = marker_skip;
-      mk.mcycle = marker_cycle;
-    end
     if (cm()) begin
       m_event_t recs[$];
       take_due(pending, LAG_FX, now, recs);
@@ -615,10 +609,7 @@ class prot_model;
         end
       end
       take_due(cmps, 0, now, due);
-      if (marker_armed && (marker_time <= now)) begin
-        due.push_back(mk);
-        marker_armed = 0;
-      end
+      take_due(markers, 0, now, due);
       sort_events(due);
       foreach (due[i]) begin
         process_cm(due[i], now, ctime, cycle, cluster);
@@ -628,10 +619,7 @@ class prot_model;
       foreach (due[i]) begin
         port_count[due[i].port]--;
       end
-      if (marker_armed && (marker_time + LAG_FX <= now)) begin
-        due.push_back(mk);
-        marker_armed = 0;
-      end
+      take_due(markers, LAG_FX, now, due);
       sort_events(due);
       foreach (due[i]) begin
         process_sm(due[i], now, ctime, cycle, cluster);

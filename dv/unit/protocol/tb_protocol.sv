@@ -575,6 +575,7 @@ module tb_protocol;
   int     desc_count        [16];
   int     in_cycles         [ $];
   int     last_state;
+  int     state_trace       [ $];
   longint last_step_seen;
   longint tb_trim;
   longint last_rec_tp;
@@ -838,6 +839,7 @@ module tb_protocol;
         $display("[%0d ns] state %0d", now_fx() / FX, state);
       end
       last_state = state;
+      state_trace.push_back(last_state);
     end
     if (verbose && (clique || sync_loss || load_valid)) begin
       $display("[%0d ns] clique %0d loss %0d load %0d counts %0d/%0d", now_fx() / FX, clique,
@@ -979,6 +981,15 @@ module tb_protocol;
       fail(what);
     end
   endtask
+
+  function automatic bit state_moved(input int from, input int to);
+    for (int i = 1; i < state_trace.size(); i++) begin
+      if ((state_trace[i-1] == from) && (state_trace[i] == to)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   // Free-running start of cycle m of a virtual cluster whose cycle 0 starts at s0.
   function automatic longint cycle_start_fx(input longint s0, input int m);
@@ -1676,6 +1687,170 @@ module tb_protocol;
     expect_true(state == 3'(PST_STABLE), "CM not STABLE after integrating in COLD_START");
   endtask
 
+  // An SM that found no cluster and went to COLD_START joins the INs of a
+  // running cluster without a CA.
+  task automatic test_sm_coldstart_in();
+    fl_cfg_t c;
+    longint  s0;
+    longint  limit;
+    c = default_cfg(ROLE_SM);
+    c.listen_timeout = 32'd20000;
+    start(c);
+    wait_state(PST_COLD_START, 30000, "listen timeout");
+    wait_ns(100);
+    expect_true(desc_count[T_CS] == 1, "no CS on entering COLD_START");
+
+    s0 = now_fx() + 3000 * FX;
+    for (int m = 0; m < 8; m++) begin
+      cluster_in(s0, 4, 64'd600000, m, m % 2, 32'h0E, rnd_range(-80, 80) * FX, 1'b0);
+    end
+    limit = now_fx() + 20000 * FX;
+    while (state != 3'(PST_SYNC)) begin
+      if (state != 3'(PST_COLD_START)) begin
+        fail($sformatf("state %0d before integration, COLD_START expected", state));
+      end
+      if (now_fx() > limit) begin
+        fail("no integration on the compressed IN in COLD_START");
+      end
+      @(negedge clk);
+    end
+    wait_until(cycle_start_fx(s0, 7) + 8000 * FX);
+    expect_true(state_moved(M_COLD_START, M_SYNC), "no COLD_START to SYNC move");
+    expect_true(load_count == 1, $sformatf("%0d loads", load_count));
+    expect_true(desc_count[T_CA] == 0, "CA sent without a CS to answer");
+    expect_true(desc_count[T_IN] >= 5, $sformatf("%0d INs", desc_count[T_IN]));
+    expect_true(in_cycles[0] == 5, $sformatf("first IN in cycle %0d", in_cycles[0]));
+    expect_true(step_count >= 5, $sformatf("%0d corrections", step_count));
+    expect_true(state == 3'(PST_STABLE), "not STABLE after integrating in COLD_START");
+  endtask
+
+  // A standard-integrity SM still in SYNC sees a clique and restarts with a CS.
+  task automatic test_sm_sync_clique();
+    fl_cfg_t c;
+    longint  s0;
+    longint  pi;
+    c = default_cfg(ROLE_SM);
+    start(c);
+    s0 = 4000 * FX;
+    pi = longint'(c.pi) * FX;
+    for (int m = 0; m < 3; m++) begin
+      // one bit keeps the sync count below STABLE_THRESHOLD
+      cluster_in(s0, 0, 0, m, 0, 32'h01, rnd_range(-80, 80) * FX, 1'b0);
+    end
+    cluster_in(s0, 0, 0, 2, 1, 32'h06, -3 * pi, 1'b0);
+    wait_state(PST_SYNC, 30000, "integration");
+    wait_state(PST_COLD_START, 3 * 20000, "clique restart");
+    wait_ns(100);
+    expect_true(state_moved(M_SYNC, M_COLD_START), "no SYNC to COLD_START move");
+    expect_true(!state_moved(M_SYNC, M_STABLE), "STABLE before the clique");
+    expect_true(clique_seen == 1, "no clique pulse");
+    expect_true((sync_count == 1) && (async_count == 2), $sformatf(
+                "clique counts %0d/%0d", sync_count, async_count));
+    expect_true(step_count == 1, $sformatf("%0d corrections before the clique", step_count));
+    expect_true(desc_count[T_CS] == 1, "no CS after the clique");
+    wait_ns(10000);
+    expect_true(state == 3'(PST_COLD_START), "left COLD_START without a PCF");
+  endtask
+
+  // High-integrity SC: it synchronizes, a thin cycle takes it from STABLE
+  // back to SYNC and it becomes STABLE again.
+  task automatic test_sc_high();
+    fl_cfg_t c;
+    longint  s0;
+    c = default_cfg(ROLE_SC);
+    c.high_integrity = 1'b1;
+    start(c);
+    wait_ns(2000);
+    s0 = now_fx() + 2000 * FX;
+    for (int m = 0; m < 9; m++) begin
+      cluster_in(s0, 1, 64'd400000, m, m % 2, (m == 4) ? 32'h10 : 32'h1E, rnd_range(-80, 80) * FX,
+                 1'b0);
+    end
+    wait_state(PST_SYNC, 30000, "SC integration");
+    wait_state(PST_STABLE, 60000, "SC stable");
+    wait_state(PST_SYNC, 3 * 20000, "SC back to SYNC on a thin cycle");
+    expect_true(now_fx() > cycle_start_fx(s0, 4), "SC left STABLE before the thin cycle");
+    expect_true(sync_count == 1, $sformatf("sync count %0d in the thin cycle", sync_count));
+    wait_state(PST_STABLE, 3 * 20000, "SC stable again");
+    wait_until(cycle_start_fx(s0, 8) + 8000 * FX);
+    expect_true(state_moved(M_STABLE, M_SYNC), "no STABLE to SYNC move");
+    expect_true(clique_seen == 0 && loss_seen == 0, "clique or sync loss");
+    expect_true(step_count >= 7, $sformatf("%0d corrections", step_count));
+    expect_true(desc_count[T_IN] + desc_count[T_CS] + desc_count[T_CA] == 0, "SC sent a PCF");
+    expect_true(state == 3'(PST_STABLE), "SC not STABLE at the end");
+  endtask
+
+  // A stable CM: one thin cycle takes it back to SYNC, then LOSS_CYCLES
+  // cycles without INs end in sync loss from SYNC.
+  task automatic test_cm_stable_loss();
+    fl_cfg_t c;
+    longint  s0;
+    longint  offs[4] = '{-40, -10, 15, 35};
+    c = default_cfg(ROLE_CM);
+    c.int_threshold = 6'd2;
+    c.loss_cycles = 8'd3;
+    start(c);
+    check_rec_latency = 1'b1;
+    s0 = 3000 * FX;
+    for (int m = 0; m < 7; m++) begin
+      for (int s = 0; s < ((m == 5) ? 1 : 4); s++) begin
+        sm_in(s0, 0, 64'd5000000, m, s, (offs[s] + rnd_range(-10, 10)) * FX);
+      end
+    end
+    wait_state(PST_SYNC, 30000, "CM integration");
+    wait_state(PST_STABLE, 80000, "CM stable");
+    wait_state(PST_SYNC, 4 * 20000, "CM back to SYNC on a thin cycle");
+    expect_true(now_fx() > cycle_start_fx(s0, 5), "CM left STABLE before the thin cycle");
+    expect_true(sync_count == 1, $sformatf("sync count %0d in the thin cycle", sync_count));
+    wait_state(PST_INTEGRATE, 5 * 20000, "CM sync loss");
+    expect_true(now_fx() > cycle_start_fx(s0, 9), "sync loss before three empty cycles");
+    expect_true(state_moved(M_STABLE, M_SYNC), "no STABLE to SYNC move");
+    expect_true(state_moved(M_SYNC, M_INTEGRATE), "no SYNC to INTEGRATE move");
+    expect_true(!state_moved(M_STABLE, M_INTEGRATE), "sync loss from STABLE");
+    expect_true(loss_seen == 1 && clique_seen == 0, "no sync-loss pulse, or a clique");
+    expect_true(load_count == 1, $sformatf("%0d loads", load_count));
+    wait_ns(20000);
+    expect_true(state == 3'(PST_INTEGRATE), "CM left INTEGRATE without INs");
+  endtask
+
+  // Two software steps of almost a cycle each, 60 ns apart, make three
+  // correction markers while the first still waits in the permanence queue.
+  // Every one of them must be evaluated, so the third empty cycle ends in sync loss.
+  task automatic test_marker_backlog();
+    fl_cfg_t c;
+    longint  s0;
+    longint  cp;
+    longint  limit;
+    c = default_cfg(ROLE_SM);
+    c.loss_cycles = 8'd3;
+    start(c);
+    s0 = 4000 * FX;
+    cp = model.ts + longint'(c.pi) * FX;
+    for (int m = 0; m < 4; m++) begin
+      cluster_in(s0, 0, 0, m, 0, 32'h0F, rnd_range(-80, 80) * FX, 1'b0);
+    end
+    wait_state(PST_STABLE, 80000, "stable");
+
+    // cycle 4 has no IN; step twice just around its correction point
+    limit = now_fx() + 3 * 20000 * FX;
+    while ((true_clk.cyc != 4) || ((true_clk.acc >>> 12) < cp - 20 * FX)) begin
+      if (now_fx() > limit) begin
+        fail("cycle 4 not reached");
+      end
+      @(negedge clk);
+    end
+    sw_fault_ns = longint'(c.cycle_len) - 10;
+    wait_ns(60);
+    expect_true(state == 3'(PST_STABLE) && loss_seen == 0, "first marker evaluated early");
+    sw_fault_ns = longint'(c.cycle_len) - 10;
+    wait_state(PST_INTEGRATE, 1500, "sync loss on the third marker");
+    expect_true(state_moved(M_STABLE, M_SYNC), "no STABLE to SYNC move on the first marker");
+    expect_true(loss_seen == 1 && clique_seen == 0, "no sync-loss pulse, or a clique");
+    expect_true(true_clk.cyc == 6, $sformatf("sync loss in cycle %0d", true_clk.cyc));
+    wait_ns(30000);
+    expect_true(state == 3'(PST_INTEGRATE), "left INTEGRATE without an IN");
+  endtask
+
   task automatic test_hi_reintegrate();
     fl_cfg_t c;
     longint  s0;
@@ -1870,6 +2045,11 @@ module tb_protocol;
       "cm_hi_dispatch":    test_cm_integrate(1'b1);
       "cm_coldstart":      test_cm_coldstart();
       "cm_coldstart_in":   test_cm_coldstart_in();
+      "sm_coldstart_in":   test_sm_coldstart_in();
+      "sm_sync_clique":    test_sm_sync_clique();
+      "sc_high":           test_sc_high();
+      "cm_stable_loss":    test_cm_stable_loss();
+      "marker_backlog":    test_marker_backlog();
       "clique":            test_clique();
       "sync_loss":         test_sync_loss();
       "weak_loss_sm":      test_weak_loss(ROLE_SM);
