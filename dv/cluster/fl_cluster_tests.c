@@ -1,8 +1,10 @@
+#include <math.h>
 #include <stdint.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
+#include "../model/fl_sync_model.h"
 #include "fl_cluster.h"
 
 #ifdef __cplusplus
@@ -52,6 +54,7 @@ extern "C" {
 #define REG_CLIQUE_COUNT 0x0CC
 #define REG_LOSS_COUNT 0x0D0
 #define REG_SW_STEP 0x0EC
+#define REG_RATE_TRIM 0x0F0
 #define REG_PORT_BASE 0x100
 #define REG_DROP_BASE 0x400
 #define WIN_VL 0x10000
@@ -77,8 +80,32 @@ extern "C" {
 #define FAULT_STEP (-21 * 50)
 #define OFFSET_NS 3000000000LL  // 3,750 cluster cycles
 
+// RATE CORRECTION
+// SHIFT 5 gives each node a loop gain of 42,500 x 2^-17 = 0.32 of a step per integration
+// cycle. An SM and its CM correct against each other, so their rate difference sees twice
+// that. SHIFT 4 would make it 1.3, and because the IN is measured about half a cycle before
+// the correction point such a loop rings for many cycles. SHIFT 3 diverges.
+#define RATE_SHIFT 5
+#define NOMINAL_PERIOD (268435456.0 * (1e9 / 425e6))  // 2^-28 ns
+// The cluster rate lies inside the 5e-4 spread of the oscillators, so a trim of 5e-4 of the
+// period lets any node follow it.
+#define RATE_LIMIT 315806
+#define RATE_SETTLED 5e-5  // 5 ns of drift per integration cycle
+// A trim E off the model's moves o_sync_time E x 42,500 x 2^-28 ns from the model in one
+// integration cycle, so E is held to what keeps that within the 4 ns of the clock check.
+#define TRIM_TOLERANCE 25264
+#define RATE_READ_NS 85000  // cycle time of the trim reads, clear of every correction
+#define RATE_FIRST 4        // integration cycles 1 to 4 against the last 8
+#define RATE_LAST 8
+#define SETTLED_CYCLES 16
+#define MAX_WINDOW 64
+
 // APB OPERATION TAGS
-enum { TAG_NONE, TAG_ID, TAG_STATUS, TAG_CORR, TAG_COUNTS, TAG_MEMBERS, TAG_CLIQUE, TAG_LOSS, TAG_DROP };
+// Tags from TAG_CLIQUE on are the final reads.
+enum {
+  TAG_NONE, TAG_ID, TAG_STATUS, TAG_CORR, TAG_COUNTS, TAG_MEMBERS, TAG_TRIM, TAG_STEP, TAG_CLIQUE,
+  TAG_LOSS, TAG_DROP
+};
 
 // ACTIONS
 enum {
@@ -99,7 +126,8 @@ enum {
   A_STRAY_CS,
   A_SEEN_COLD_START,
   A_ENABLE_ALL,
-  A_CHECK_OFFSET
+  A_CHECK_OFFSET,
+  A_RATE_READ
 };
 
 typedef struct {
@@ -161,7 +189,7 @@ static const double rho[NODES] = {-2.5e-4, -0.5e-4, -1.5e-4, 0.5e-4, 1.5e-4, 2.5
 
 enum {
   T_EXP1, T_EXP2, T_EXP3, T_EXP4, T_EXP5, T_EXP6, T_STAGGERED, T_RELAYED, T_BABBLING, T_LYING_TIME,
-  T_LYING_CM, T_REMNANT, T_CM_REJOIN, T_COLD_START, T_EXP5_STANDARD, T_CLOCK_OFFSET
+  T_LYING_CM, T_REMNANT, T_CM_REJOIN, T_COLD_START, T_EXP5_STANDARD, T_CLOCK_OFFSET, T_RATE
 };
 
 // The watchdog ends a test that is not in SYNC by sync_by, or that runs past its
@@ -174,25 +202,27 @@ typedef struct {
   int window;     // integration cycles checked after SYNC
   int span;       // integration cycles from SYNC to the end of the script
   int sync_by;    // us
+  int rate;       // rate correction on
 } test_t;
 
 static const test_t tests[] = {
-    {"exp1", 1, 0, LISTEN_COLD_NS, 32, 32, 600},
-    {"exp2", 1, 0, LISTEN_COLD_NS, 32, 32, 600},
-    {"exp3", 1, 0, LISTEN_COLD_NS, 32, 32, 600},
-    {"exp4", 1, 0, LISTEN_COLD_NS, 32, 32, 600},
-    {"exp5", 1, 1, LISTEN_COLD_NS, 32, 32, 600},
-    {"exp6", 1, 1, LISTEN_COLD_NS, 32, 32, 600},
-    {"staggered_power_up", 0, 0, LISTEN_NS, 12, 12, 1500},
-    {"relayed_cs_two_hops", 0, 0, LISTEN_NS, 12, 12, 1500},
-    {"babbling_sm", 0, 0, LISTEN_NS, 12, 12, 1500},
-    {"lying_cluster_time", 0, 0, LISTEN_NS, 12, 12, 1500},
-    {"lying_cm", 0, 0, LISTEN_NS, 12, 12, 1500},
-    {"remnant", 0, 0, LISTEN_NS, 12, 42, 1500},
-    {"cm_rejoin", 0, 0, LISTEN_NS, 12, 12, 1500},
-    {"cold_start", 0, 0, LISTEN_NS, 4, 4, 1500},
-    {"exp5_standard", 1, 0, LISTEN_COLD_NS, 32, 32, 600},
-    {"clock_offset_seconds", 0, 0, LISTEN_COLD_NS, 12, 12, 600},
+    {"exp1", 1, 0, LISTEN_COLD_NS, 32, 32, 600, 0},
+    {"exp2", 1, 0, LISTEN_COLD_NS, 32, 32, 600, 0},
+    {"exp3", 1, 0, LISTEN_COLD_NS, 32, 32, 600, 0},
+    {"exp4", 1, 0, LISTEN_COLD_NS, 32, 32, 600, 0},
+    {"exp5", 1, 1, LISTEN_COLD_NS, 32, 32, 600, 0},
+    {"exp6", 1, 1, LISTEN_COLD_NS, 32, 32, 600, 0},
+    {"staggered_power_up", 0, 0, LISTEN_NS, 12, 12, 1500, 0},
+    {"relayed_cs_two_hops", 0, 0, LISTEN_NS, 12, 12, 1500, 0},
+    {"babbling_sm", 0, 0, LISTEN_NS, 12, 12, 1500, 0},
+    {"lying_cluster_time", 0, 0, LISTEN_NS, 12, 12, 1500, 0},
+    {"lying_cm", 0, 0, LISTEN_NS, 12, 12, 1500, 0},
+    {"remnant", 0, 0, LISTEN_NS, 12, 42, 1500, 0},
+    {"cm_rejoin", 0, 0, LISTEN_NS, 12, 12, 1500, 0},
+    {"cold_start", 0, 0, LISTEN_NS, 4, 4, 1500, 0},
+    {"exp5_standard", 1, 0, LISTEN_COLD_NS, 32, 32, 600, 0},
+    {"clock_offset_seconds", 0, 0, LISTEN_COLD_NS, 12, 12, 600, 0},
+    {"rate_correction", 1, 0, LISTEN_COLD_NS, 32, 32, 600, 1},
 };
 #define TEST_COUNT ((int)(sizeof tests / sizeof tests[0]))
 
@@ -211,6 +241,120 @@ static long long cluster_cycle(void) {
   for (n = 0; n < NODES; n++)
     if (!flk_faulty(n) && core[n].valid) return core[n].time / CYCLE_NS - sync_base;
   return -1;
+}
+
+// RATE TRIM RECORD
+static int trim_read[NODES][MAX_WINDOW];
+static int step_read[NODES][MAX_WINDOW];  // LAST_CORR, ns x 2^16
+static int read_done[NODES][MAX_WINDOW];
+static long long model_trim[NODES];
+static int model_known[NODES];
+static int model_sampled[NODES];
+static double model_clock[NODES], model_now[NODES];
+static int trim_largest[NODES];
+static long long trim_checks, trim_worst_error;
+static long long rule_checks;
+static double step_worst_error;
+static double settled_worst;
+static int settled_samples;
+
+static uint32_t period_of(int n) { return (uint32_t)(NOMINAL_PERIOD * (1.0 + rho[n]) + 0.5); }
+
+// Rate of node n's synchronized clock against true time, less one.
+static double clock_rate(int n, int trim) {
+  return (period_of(n) + (double)trim) / NOMINAL_PERIOD - 1.0;
+}
+
+// The model does not export its trim, so it is taken from the slope of the model's clock
+// between two checks with no step in between.
+static void model_rates(void) {
+  int n;
+  for (n = 0; n < NODES; n++) {
+    double now, clock;
+    if (core[n].in_reset) {
+      model_sampled[n] = 0;
+      model_known[n] = 0;
+      continue;
+    }
+    now = fsy_now(n);
+    clock = (double)fsy_cluster_time(n) + fsy_cycle_time(n);
+    if (model_sampled[n] && now > model_now[n] && fsy_last_step_time(n) < model_now[n]) {
+      double slope = (clock - model_clock[n]) / (now - model_now[n]);
+      model_trim[n] = llround((slope - 1.0) * period_of(n));
+      model_known[n] = 1;
+    }
+    model_sampled[n] = 1;
+    model_clock[n] = clock;
+    model_now[n] = now;
+  }
+}
+
+static void trim_seen(int n, int value) {
+  long long k = cluster_cycle(), error;
+  char text[200];
+  if (abs(value) > RATE_LIMIT) {
+    snprintf(text, sizeof text, "%s RATE_TRIM %d beyond the limit of %d", names[n], value,
+             RATE_LIMIT);
+    flk_fail(text);
+  }
+  if (abs(value) > trim_largest[n]) trim_largest[n] = abs(value);
+
+  if (!model_known[n]) {
+    snprintf(text, sizeof text, "%s RATE_TRIM read with no model trim to compare", names[n]);
+    flk_fail(text);
+  } else {
+    error = llabs(value - model_trim[n]);
+    trim_checks++;
+    if (error > trim_worst_error) trim_worst_error = error;
+    if (error > TRIM_TOLERANCE) {
+      snprintf(text, sizeof text, "%s RATE_TRIM %d, the model has %lld", names[n], value,
+               model_trim[n]);
+      flk_fail(text);
+    }
+  }
+  if (k >= 0 && k < MAX_WINDOW) {
+    trim_read[n][k] = value;
+    read_done[n][k] |= 1;
+  }
+}
+
+// One correction lies between the reads of two cycles, so the trim must have moved by
+// exactly this cycle's LAST_CORR shifted right, within the limit.
+static void step_seen(int n, int value) {
+  long long k = cluster_cycle(), expected;
+  char text[200];
+  if (k < 0 || k >= MAX_WINDOW) return;
+  step_read[n][k] = value;
+  read_done[n][k] |= 2;
+  if (k < 1) return;
+  if (fsy_now(n) - fsy_last_step_time(n) < CYCLE_NS) {
+    double error = fabs(value / 65536.0 - fsy_last_step(n));
+    if (error > step_worst_error) step_worst_error = error;
+  }
+  if (read_done[n][k - 1] != 3 || !(read_done[n][k] & 1)) return;
+  expected = trim_read[n][k - 1] + (long long)floor(value / (double)(1 << RATE_SHIFT));
+  if (expected > RATE_LIMIT) expected = RATE_LIMIT;
+  if (expected < -RATE_LIMIT) expected = -RATE_LIMIT;
+  rule_checks++;
+  if (trim_read[n][k] != expected) {
+    snprintf(text, sizeof text, "%s RATE_TRIM %d after a step of %d x 2^-16 ns from %d, "
+             "expected %lld", names[n], trim_read[n][k], value, trim_read[n][k - 1], expected);
+    flk_fail(text);
+  }
+}
+
+static void settled_precision(void) {
+  long long k = cluster_cycle();
+  int n, m;
+  if (k < tests[test_kind].window - SETTLED_CYCLES || k >= tests[test_kind].window) return;
+  for (n = 0; n < NODES; n++) {
+    if (!core[n].valid) return;
+    for (m = n + 1; m < NODES; m++) {
+      double d = (double)llabs(core[n].time - core[m].time);
+      if (d > settled_worst) settled_worst = d;
+    }
+  }
+  settled_samples++;
 }
 
 // APB QUEUES
@@ -295,6 +439,12 @@ void flk_apb_done(int n, long long cycle, int rdata, int error) {
     case TAG_COUNTS:
       if (c->polling) flk_poll(n, cycle, c->poll_status, c->poll_corr, rdata);
       break;
+    case TAG_TRIM:
+      trim_seen(n, rdata);
+      break;
+    case TAG_STEP:
+      step_seen(n, rdata);
+      break;
     case TAG_MEMBERS:
       if ((rdata & 63) != op->extra) {
         snprintf(text, sizeof text, "%s sync count %d, expected all %d members", names[n], rdata & 63,
@@ -331,7 +481,6 @@ static uint64_t vl_entry(int in_port, int kind, int sm_bit, int tag, int policer
 static void configure(int n) {
   int cm = n < SM1, p, bank;
   int ports = cm ? 4 : 2;
-  double period = 268435456.0 * (1e9 / 425e6) * (1.0 + rho[n]);
   wr(n, REG_CTRL, ctrl_of(n));
   wr(n, REG_NODE, NODE_FIELDS | (cm ? 0 : n - SM1));
   wr(n, REG_MARKER, (int)MARKER);
@@ -339,7 +488,7 @@ static void configure(int n) {
   wr(n, REG_SRC_MAC_LO, 0x0A000000 + n);
   wr(n, REG_SRC_MAC_HI, 0x0002);
   wr(n, REG_MASTER_MASK, 0xF);
-  wr(n, REG_PERIOD, (int)(uint32_t)(period + 0.5));
+  wr(n, REG_PERIOD, (int)period_of(n));
   wr(n, REG_PCF_PORTS, cm ? 0x0F : 0x03);
   wr(n, REG_OBS_WINDOW, P_NS);
   wr(n, REG_DMAX, DMAX_NS);
@@ -353,8 +502,8 @@ static void configure(int n) {
   wr(n, REG_LISTEN_TIMEOUT, sync_seen < 0 ? tests[test_kind].listen_ns : LISTEN_NS);
   wr(n, REG_CA_TIMEOUT, CA_TIMEOUT_NS);
   wr(n, REG_THRESH, THRESH);
-  wr(n, REG_RATE, 4);
-  wr(n, REG_RATE_LIMIT, 0);
+  wr(n, REG_RATE, tests[test_kind].rate ? RATE_SHIFT : 4);
+  wr(n, REG_RATE_LIMIT, tests[test_kind].rate ? RATE_LIMIT : 0);
   wr(n, REG_PQ_LIMIT, 8);
   for (p = 0; p < ports; p++) wr(n, REG_PORT_BASE + 32 * p, flk_link_delay_ns(n, p));
 
@@ -528,6 +677,10 @@ static void on_sync(long long s) {
       at(s + 3 * INT_CYCLE + us(41), A_WAIT_VALID, CM2, 0, s + 7 * INT_CYCLE);
       at(s + 7 * INT_CYCLE, A_SEEN_COLD_START, CM2, 0, 0);
       break;
+    case T_RATE:
+      for (n = 0; n < NODES; n++)
+        at(s, A_RATE_READ, n, 0, s + tests[test_kind].window * INT_CYCLE);
+      break;
   }
 }
 
@@ -663,6 +816,14 @@ static int run_action(action_t *a, long long cycle) {
       }
       return 1;
     }
+    case A_RATE_READ:
+      if (cycle >= a->b) return 1;
+      if (!core[n].valid || cycle_time(n) < RATE_READ_NS || cycle_time(n) > RATE_READ_NS + 2000)
+        return 0;
+      rd(n, REG_RATE_TRIM, TAG_TRIM, 0);
+      rd(n, REG_LAST_CORR, TAG_STEP, 0);
+      at(cycle + INT_CYCLE - us(10), A_RATE_READ, n, 0, a->b);
+      return 1;
   }
   return 1;
 }
@@ -739,6 +900,73 @@ static void watch_recovery(void) {
 }
 
 // RESULTS
+static double mean_step(int n, int from, int to) {
+  double sum = 0.0;
+  int k;
+  for (k = from; k <= to; k++) sum += fabs(step_read[n][k] / 65536.0);
+  return sum / (to - from + 1);
+}
+
+// Every node must end within RATE_SETTLED of the cluster's mean rate, its trim clear of the
+// limit. A node that started further away must also take smaller steps at the end than in
+// the first cycles after SYNC.
+static void report_rate(void) {
+  double cluster[MAX_WINDOW], worst = 0.0;
+  int n, k, end = -1;
+  char text[200];
+  for (k = 0; k < MAX_WINDOW; k++) {
+    for (n = 0; n < NODES; n++)
+      if (read_done[n][k] != 3) break;
+    if (n == NODES) end = k;
+  }
+  if (end < RATE_FIRST + RATE_LAST) {
+    snprintf(text, sizeof text, "trim reads in only %d integration cycles", end + 1);
+    flk_fail(text);
+    return;
+  }
+  for (k = end - RATE_LAST + 1; k <= end; k++) {
+    cluster[k] = 0.0;
+    for (n = 0; n < NODES; n++) cluster[k] += clock_rate(n, trim_read[n][k]) / NODES;
+    for (n = 0; n < NODES; n++) {
+      double away = fabs(clock_rate(n, trim_read[n][k]) - cluster[k]);
+      if (away > worst) worst = away;
+      if (away > RATE_SETTLED) {
+        snprintf(text, sizeof text, "%s rate %.2e from the cluster's in integration cycle %d",
+                 names[n], away, k);
+        flk_fail(text);
+      }
+    }
+  }
+
+  for (n = 0; n < NODES; n++) {
+    double start = fabs(clock_rate(n, 0) - cluster[end]);
+    double first = mean_step(n, 1, RATE_FIRST), last = mean_step(n, end - RATE_LAST + 1, end);
+    printf("RATE %s drift %+.1e: trim %d at the end, largest %d, limit %d; rate %.1e from the "
+           "cluster's at the end, %.1e at the start; mean step %.1f ns in cycles 1 to %d, %.1f ns "
+           "in the last %d\n",
+           names[n], rho[n], trim_read[n][end], trim_largest[n], RATE_LIMIT,
+           fabs(clock_rate(n, trim_read[n][end]) - cluster[end]), start, first, RATE_FIRST, last,
+           RATE_LAST);
+    if (abs(trim_read[n][end]) >= RATE_LIMIT) {
+      snprintf(text, sizeof text, "%s trim %d held at the limit", names[n], trim_read[n][end]);
+      flk_fail(text);
+    }
+    if (start > RATE_SETTLED && last >= first) {
+      snprintf(text, sizeof text, "%s steps did not shrink (%.1f ns, then %.1f ns)", names[n],
+               first, last);
+      flk_fail(text);
+    }
+  }
+  printf("RESULT %s: cluster rate %+.2e, every node within %.1e of it over integration cycles %d "
+         "to %d, limit %.0e; worst pairwise offset %.0f ns over the last %d integration cycles; "
+         "%lld RATE_TRIM reads within %lld of the model, %lld against the trim rule; steps within "
+         "%.4f ns of the model\n",
+         test_name, cluster[end], worst, end - RATE_LAST + 1, end, RATE_SETTLED, settled_worst,
+         SETTLED_CYCLES, trim_checks, trim_worst_error, rule_checks, step_worst_error);
+  if (!rule_checks) flk_fail("no trim read pairs for the trim rule");
+  if (!settled_samples) flk_fail("no precision samples in the last cycles");
+}
+
 static void report_result(void) {
   char back[160] = "";
   int i, used = 0;
@@ -767,6 +995,7 @@ static void report_result(void) {
       printf(", faulty %s back within precision in integration cycle %s", names[watched], back);
     printf("\n");
   }
+  if (tests[test_kind].rate) report_rate();
   if (test_kind == T_CLOCK_OFFSET) {
     printf("RESULT %s: %lld PCFs of SM4 sent with TC within the limit\n", test_name, flk_tc_checks(SM4));
     if (flk_tc_checks(SM4) < 10) flk_fail("too few PCFs of SM4 for the TC check");
@@ -830,6 +1059,10 @@ int flk_tick(long long cycle) {
       }
     }
     over = flk_check(cycle, times, valid);
+    if (tests[test_kind].rate) {
+      model_rates();
+      if (sync_seen >= 0) settled_precision();
+    }
     watch_recovery();
     if (sync_seen < 0 && flk_sync_cycle() >= 0) {
       sync_seen = flk_sync_cycle();
