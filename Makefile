@@ -22,49 +22,73 @@ VSIM_BASE  := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-styl
               -Irtl -Idv/tb -Idv/model
 VSIM_FLAGS := $(VSIM_BASE) $(VSIM_COVER)
 
-# The cluster bench is built without coverage unless CLUSTER_COVERAGE=1. Coverage nearly
-# doubles its CPU time (cluster/cold_start 181 to 332 CPU-s), which two-core CI cannot
-# afford, and the cluster tests add under one point to the unit and top-level figures.
+# The cluster bench is built without coverage and left out of the merge unless
+# CLUSTER_COVERAGE is set. With 1 it measures only the units that the other benches
+# reach least (protocol engine, clock and compression engine), with all the whole core.
+# Even the first costs the cluster tests about 44 % more CPU (cluster/cold_start 178 to
+# 256 CPU-s), which would take two-core CI past 100 minutes.
 CLUSTER_COVERAGE ?= 0
-CLUSTER_FLAGS    := $(VSIM_BASE) $(if $(filter 1,$(CLUSTER_COVERAGE)),$(VSIM_COVER))
-COVER_SUITES     := bufmgr compress protocol top $(if $(filter 1,$(CLUSTER_COVERAGE)),cluster)
+CLUSTER_COVER_SV := dv/coverage/fl_cov_compress.sv dv/coverage/fl_cov_protocol.sv
+CLUSTER_COVER    := $(strip $(if $(filter all,$(CLUSTER_COVERAGE)),$(VSIM_COVER), \
+                    $(if $(filter 1,$(CLUSTER_COVERAGE)),--coverage-line --coverage-user \
+                    dv/coverage/coverage.vlt dv/cluster/coverage.vlt $(CLUSTER_COVER_SV))))
+CLUSTER_FLAGS    := $(VSIM_BASE) $(CLUSTER_COVER)
+COVER_SUITES     := bufmgr compress protocol top $(if $(CLUSTER_COVER),cluster)
 
 # C++ OPTIMIZATION
 # Run-once code (constructors, Syms, initial blocks) is built at -O0, because at
 # -O2 single cluster files took 7 to 8 minutes for no gain in run time.
+# Under make ci the compiles take their slots from the shared jobserver (VSIM_JOBS empty).
 VSIM_OPT_FAST ?= -O2
 VSIM_OPT_SLOW ?= -O0
-VSIM_CXX       = $(MAKE) --no-print-directory -j$(NPROC) -C $(@D) -f $(@F).mk \
+VSIM_JOBS     ?= -j$(NPROC)
+VSIM_CXX       = $(MAKE) --no-print-directory $(VSIM_JOBS) -C $(@D) -f $(@F).mk \
                  OPT_FAST="$(VSIM_OPT_FAST)" OPT_GLOBAL="$(VSIM_OPT_FAST)" OPT_SLOW="$(VSIM_OPT_SLOW)"
+
+# STAGE TIMES
+# Each stage prints a line "time <stage>: <wall> s wall, <user> s user, <sys> s sys".
+# The CPU figures are those of the stage's own processes and their children.
+TIMED = TIMEFORMAT='time $(1): %1R s wall, %1U s user, %1S s sys'; time
 
 UNITS      := bufmgr compress protocol
 
 .SECONDEXPANSION:
-.PHONY: all ci lint elab test unit top cluster model clean
+.PHONY: all ci ci-stages lint elab test unit top cluster model clean
 all: ci
 
-ci: lint elab test coverage mutants-ci formal-ci
+# CI
+# All stages run in one make -j$(NPROC) and share its job slots. The proofs wait for the
+# simulation builds, which gate the cluster tests, and then fill the cores that the long
+# cluster tests leave idle. Each proof holds one slot, so its tasks run one at a time.
+# The mutants wait for the tests, because dv/mutants/run.py starts its jobs outside the
+# jobserver.
+ci:
+	$(call TIMED,ci) $(MAKE) --no-print-directory -j$(NPROC) VSIM_JOBS= SBY_JOBS=1 \
+	  FORMAL_AFTER="unit top cluster" MUTANTS_AFTER=test ci-stages
+
+ci-stages: test lint elab coverage mutants-ci formal-ci
 
 # LINT
 lint:
-	$(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME --top-module fl_tte \
-	  rtl/lint_waivers.vlt -f $(RTL_F)
-	$(SLANG) --top fl_tte -f $(RTL_F)
+	$(call TIMED,lint) { $(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME --top-module fl_tte \
+	  rtl/lint_waivers.vlt -f $(RTL_F) && \
+	  $(SLANG) --top fl_tte -f $(RTL_F); }
 
 # ELABORATION
 elab:
 	mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp FL_ELAB_DIR=$(BUILD)/elab $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	$(call TIMED,elab) TMPDIR=/tmp FL_ELAB_DIR=$(BUILD)/elab $(YOSYS) -q -l $(BUILD)/elab/yosys.log \
+	  -c syn/elab.tcl
 	$(PYTHON) syn/check_elab.py $(BUILD)/elab/yosys.log
 
 # UNIT TESTBENCHES
 UNIT_BINS  := $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb_$(u))
 $(UNIT_BINS): $(BUILD)/unit/%: $(RTL_SRC) $$(wildcard dv/unit/$$(*D)/*)
 	mkdir -p $(@D)
-	$(VERILATOR) $(VSIM_FLAGS) --Mdir $(@D) --top-module tb_$(*D) -o Vtb_$(*D) \
-	  -f $(RTL_F) $(wildcard dv/unit/$(*D)/*.sv) $(wildcard dv/unit/$(*D)/*.c dv/unit/$(*D)/*.cpp) \
-	  -Idv/unit/$(*D)
-	$(VSIM_CXX)
+	$(call TIMED,verilate $(*D)) $(VERILATOR) $(VSIM_FLAGS) --Mdir $(@D) --top-module tb_$(*D) \
+	  -o Vtb_$(*D) -f $(RTL_F) $(wildcard dv/unit/$(*D)/*.sv) \
+	  $(wildcard dv/unit/$(*D)/*.c dv/unit/$(*D)/*.cpp) -Idv/unit/$(*D)
+	$(call TIMED,compile $(*D)) $(VSIM_CXX)
 
 unit: $(UNIT_BINS)
 
@@ -73,25 +97,26 @@ TOP_SV     := $(shell cat dv/tb/tb_top.f)
 MODEL_C    := $(wildcard dv/model/*.c)
 $(BUILD)/top/Vtb_top: $(RTL_SRC) $(TOP_SV) dv/tb/tb_top.f $(MODEL_C) $(wildcard dv/model/*.h dv/tb/*.c)
 	mkdir -p $(@D)
-	$(VERILATOR) $(VSIM_FLAGS) --Mdir $(@D) --top-module tb_top -o Vtb_top \
-	  -f $(RTL_F) -f dv/tb/tb_top.f \
-	  $(MODEL_C) $(wildcard dv/tb/*.c)
-	$(VSIM_CXX)
+	$(call TIMED,verilate top) $(VERILATOR) $(VSIM_FLAGS) --Mdir $(@D) --top-module tb_top \
+	  -o Vtb_top -f $(RTL_F) -f dv/tb/tb_top.f $(MODEL_C) $(wildcard dv/tb/*.c)
+	$(call TIMED,compile top) $(VSIM_CXX)
 
 top: $(BUILD)/top/Vtb_top
 
 CLUSTER_SV := $(sort $(wildcard dv/cluster/*.sv))
-$(BUILD)/cluster/Vtb_cluster: $(RTL_SRC) $(CLUSTER_SV) $(MODEL_C) $(wildcard dv/model/*.h dv/cluster/*.c)
+$(BUILD)/cluster/Vtb_cluster: $(RTL_SRC) $(CLUSTER_SV) $(MODEL_C) $(wildcard dv/model/*.h dv/cluster/*.c) \
+                              $(if $(filter 1,$(CLUSTER_COVERAGE)),dv/cluster/coverage.vlt)
 	mkdir -p $(@D)
-	$(VERILATOR) $(CLUSTER_FLAGS) --Mdir $(@D) --top-module tb_cluster -o Vtb_cluster \
+	$(call TIMED,verilate cluster) $(VERILATOR) $(CLUSTER_FLAGS) --Mdir $(@D) \
+	  --top-module tb_cluster -o Vtb_cluster \
 	  -f $(RTL_F) $(CLUSTER_SV) $(MODEL_C) $(wildcard dv/cluster/*.c)
-	$(VSIM_CXX)
+	$(call TIMED,compile cluster) $(VSIM_CXX)
 
 cluster: $(BUILD)/cluster/Vtb_cluster
 
 # TESTS
-test: unit top cluster
-	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(NPROC) --seed $(SEED)
+test: cluster top unit
+	$(call TIMED,test) $(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(NPROC) --seed $(SEED)
 
 # COVERAGE
 # Merges the coverage files that dv/run_tests.py leaves for each test and checks the
@@ -101,8 +126,8 @@ $(UNIT_BINS) $(BUILD)/top/Vtb_top $(BUILD)/cluster/Vtb_cluster: $(COVER_SV) dv/c
 
 .PHONY: coverage coverage-report
 coverage: test
-	$(PYTHON) dv/coverage/report.py --dat $(COVER_DAT) --out $(BUILD)/coverage \
-	  $(addprefix --suite ,$(COVER_SUITES))
+	$(call TIMED,coverage) $(PYTHON) dv/coverage/report.py --dat $(COVER_DAT) \
+	  --out $(BUILD)/coverage $(addprefix --suite ,$(COVER_SUITES))
 
 coverage-report:
 	$(PYTHON) dv/coverage/report.py --dat $(COVER_DAT) --out $(BUILD)/coverage \

@@ -7,6 +7,7 @@ import re
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 # Wall-clock limit per test in seconds; a test that reaches it has failed. Cluster tests end
@@ -58,6 +59,51 @@ def read_record(path):
             return json.load(handle)
     except (OSError, ValueError):
         return {}
+
+
+# JOB SLOTS
+# Under make -j the runner takes a jobserver token for every test beyond its
+# first, so that the tests share the cores with the other CI stages. Without a
+# jobserver it runs --jobs tests at once.
+class Slots:
+    def __init__(self, jobs):
+        self.limit = threading.Semaphore(jobs)
+        self.lock = threading.Lock()
+        self.own_free = True
+        self.read_fd = self.write_fd = None
+        auth = re.findall(r"--jobserver-auth=(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if not auth:
+            return
+        try:
+            if auth[-1].startswith("fifo:"):
+                self.read_fd = self.write_fd = os.open(auth[-1][5:], os.O_RDWR)
+            else:
+                read_fd, write_fd = (int(fd) for fd in auth[-1].split(","))
+                os.fstat(read_fd)
+                os.fstat(write_fd)
+                self.read_fd, self.write_fd = read_fd, write_fd
+        except (OSError, ValueError):
+            # make hands the pipe only to recipes marked as recursive
+            print("jobserver not reachable, running up to %d tests at once" % jobs)
+            self.read_fd = self.write_fd = None
+
+    def take(self):
+        self.limit.acquire()
+        with self.lock:
+            if self.own_free:
+                self.own_free = False
+                return None
+        if self.read_fd is None:
+            return None
+        return os.read(self.read_fd, 1)
+
+    def give(self, token):
+        if token is None:
+            with self.lock:
+                self.own_free = True
+        else:
+            os.write(self.write_fd, token)
+        self.limit.release()
 
 
 # ONE TEST
@@ -146,37 +192,63 @@ def main():
     passed = failed = expected = 0
     unexpected = []
     cpu_by_suite = {}
+    wall_by_suite = {}
+    print_lock = threading.Lock()
+    slots = Slots(opts.jobs)
+
+    def report(result):
+        nonlocal passed, failed, expected
+        test_id, ok, note, secs, cpu, log = result
+        suite = test_id.split("/", 1)[0]
+        record[test_id] = round(cpu, 1)
+        cpu_by_suite[suite] = cpu_by_suite.get(suite, 0.0) + cpu
+        wall_by_suite[suite] = max(wall_by_suite.get(suite, 0.0), time.monotonic() - started)
+        if ok:
+            passed += 1
+            tag = "PASS" if test_id not in known else "PASS (listed as known failure)"
+        else:
+            failed += 1
+            if test_id in known:
+                expected += 1
+                tag = "FAIL (known issue)"
+            else:
+                unexpected.append(test_id)
+                tag = "FAIL"
+        print("%-8s %-45s %7.1f s %8.1f cpu-s  %s  %s" % (
+            tag.split()[0], test_id, secs, cpu, note, tag[4:].strip() or log), flush=True)
+
+    def work(index, token):
+        suite, name, args = jobs[index]
+        try:
+            result = run_one(opts.build, suite, name, args, opts.seed,
+                             SUITE_TIMEOUT.get(suite, opts.timeout))
+        except Exception as exc:  # a test that cannot run has failed
+            result = (suite + "/" + name, False, "runner error: %s" % exc, 0.0, 0.0, "")
+        finally:
+            slots.give(token)
+        with print_lock:
+            report(result)
+
+    # Tests start in cost order as slots come free
     started = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        futures = [pool.submit(run_one, opts.build, jobs[i][0], jobs[i][1], jobs[i][2], opts.seed,
-                               SUITE_TIMEOUT.get(jobs[i][0], opts.timeout))
-                   for i in order]
-        for future in concurrent.futures.as_completed(futures):
-            test_id, ok, note, secs, cpu, log = future.result()
-            suite = test_id.split("/", 1)[0]
-            record[test_id] = round(cpu, 1)
-            cpu_by_suite[suite] = cpu_by_suite.get(suite, 0.0) + cpu
-            if ok:
-                passed += 1
-                tag = "PASS" if test_id not in known else "PASS (listed as known failure)"
-            else:
-                failed += 1
-                if test_id in known:
-                    expected += 1
-                    tag = "FAIL (known issue)"
-                else:
-                    unexpected.append(test_id)
-                    tag = "FAIL"
-            print("%-8s %-45s %7.1f s %8.1f cpu-s  %s  %s" % (
-                tag.split()[0], test_id, secs, cpu, note, tag[4:].strip() or log), flush=True)
+        for index in order:
+            pool.submit(work, index, slots.take())
 
     os.makedirs(os.path.dirname(record_path), exist_ok=True)
     with open(record_path, "w") as handle:
         json.dump(record, handle, indent=1, sort_keys=True)
 
     for suite in sorted(cpu_by_suite):
-        print("cpu-s %-10s %9.1f" % (suite, cpu_by_suite[suite]))
-    print("wall-clock %.1f s on %d jobs" % (time.monotonic() - started, opts.jobs))
+        print("cpu-s %-10s %9.1f  (last test done at %.1f s)" % (
+            suite, cpu_by_suite[suite], wall_by_suite[suite]))
+    print("cpu-s %-10s %9.1f" % ("all", sum(cpu_by_suite.values())))
+    print("wall-clock %.1f s on %d jobs%s" % (
+        time.monotonic() - started, opts.jobs,
+        ", slots shared with make" if slots.read_fd is not None else ""))
+    if passed + failed != len(jobs):
+        print("RUNNER ERROR: %d of %d tests reported" % (passed + failed, len(jobs)))
+        return 1
     print("%d known failures, %d unexpected failures" % (expected, len(unexpected)))
     for test_id in sorted(unexpected):
         print("unexpected failure: " + test_id)

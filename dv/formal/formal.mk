@@ -16,6 +16,8 @@ FORMAL_PROPS  := $(wildcard $(FORMAL_DIR)/*_props.sv)
 FORMAL_RTL    := $(wildcard rtl/*.sv rtl/*/*.sv)
 FORMAL_PASSES := $(foreach n,$(FORMAL_NAMES),$(FORMAL_OUT)/$(n).pass)
 FORMAL_CHECKS := $(foreach n,$(basename $(notdir $(wildcard $(FORMAL_DIR)/*.ys))),$(FORMAL_OUT)/$(n).check)
+FORMAL_AFTER  ?=
+TIMED         ?= time
 
 .PHONY: formal formal-ci formal-lint formal-sim
 formal: $(FORMAL_PASSES) $(FORMAL_CHECKS) formal-lint
@@ -25,14 +27,14 @@ formal: $(FORMAL_PASSES) $(FORMAL_CHECKS) formal-lint
 # that a busy machine does not fail a proof. A solver stopped by it leaves an
 # ERROR status, and a proof stopped by the wall limit leaves none, so both fail
 # the loop below.
-$(FORMAL_OUT)/%.pass: $(FORMAL_DIR)/%.sby $(FORMAL_DIR)/%_props.sv $(FORMAL_RTL)
+$(FORMAL_OUT)/%.pass: $(FORMAL_DIR)/%.sby $(FORMAL_DIR)/%_props.sv $(FORMAL_RTL) | $(FORMAL_AFTER)
 	rm -rf $@ $(FORMAL_OUT)/$*_*
 	mkdir -p $(FORMAL_OUT)
 	start=$$(date +%s); \
 	ulimit -t $(FORMAL_CPU); \
-	cd $(FORMAL_DIR) && TMPDIR=/tmp timeout $(FORMAL_LIMIT) \
+	$(call TIMED,formal $*) ( cd $(FORMAL_DIR) && TMPDIR=/tmp timeout $(FORMAL_LIMIT) \
 	  $(SBY) -f -j $(SBY_JOBS) --prefix $(abspath $(FORMAL_OUT))/$* $*.sby \
-	  > $(abspath $(FORMAL_OUT))/$*.log 2>&1; \
+	  > $(abspath $(FORMAL_OUT))/$*.log 2>&1 ); \
 	status=$$?; \
 	echo "formal $* exit $$status after $$(( $$(date +%s) - start )) s"; \
 	test $$status -ne 124 || { echo "formal $*: over $(FORMAL_LIMIT) s"; exit 1; }
@@ -44,11 +46,11 @@ $(FORMAL_OUT)/%.pass: $(FORMAL_DIR)/%.sby $(FORMAL_DIR)/%_props.sv $(FORMAL_RTL)
 
 # STRUCTURAL CHECKS
 # A Yosys script in dv/formal passes when none of its select assertions fails.
-$(FORMAL_OUT)/%.check: $(FORMAL_DIR)/%.ys $(FORMAL_RTL)
+$(FORMAL_OUT)/%.check: $(FORMAL_DIR)/%.ys $(FORMAL_RTL) | $(FORMAL_AFTER)
 	rm -f $@
 	mkdir -p $(FORMAL_OUT)
-	cd $(FORMAL_DIR) && TMPDIR=/tmp timeout $(FORMAL_LIMIT) \
-	  $(YOSYS) -q -l $(abspath $(FORMAL_OUT))/$*.log $*.ys
+	$(call TIMED,check $*) ( cd $(FORMAL_DIR) && TMPDIR=/tmp timeout $(FORMAL_LIMIT) \
+	  $(YOSYS) -q -l $(abspath $(FORMAL_OUT))/$*.log $*.ys )
 	touch $@
 
 # CI RUN
@@ -63,9 +65,9 @@ formal-ci: $(FORMAL_PASSES) $(FORMAL_CHECKS) formal-lint $(FORMAL_CI_SIM)
 # CONCURRENT TWINS
 # The props files bind into the whole core, so every twin is elaborated against
 # the real instances and parameters.
-formal-lint:
-	$(VERILATOR) --lint-only --timing --assert -Wno-lint -Wno-style -Irtl \
-	  --top-module fl_tte -f rtl/fl_tte.f $(FORMAL_PROPS)
+formal-lint: | $(FORMAL_AFTER)
+	$(call TIMED,formal-lint) $(VERILATOR) --lint-only --timing --assert -Wno-lint -Wno-style \
+	  -Irtl --top-module fl_tte -f rtl/fl_tte.f $(FORMAL_PROPS)
 
 # The unit testbench builds carry every twin, so make test runs them at no
 # extra build. Top-level and cluster builds stay without them. The files go

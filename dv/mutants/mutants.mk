@@ -10,13 +10,15 @@ MUTANT_OPT         ?= 1
 MUTANT_FLAGS        = --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) \
                       --build-jobs $(MUTANT_BUILD_JOBS) --opt $(MUTANT_OPT)
 
+MUTANTS_AFTER      ?=
+
 .PHONY: mutants mutants-ci mutants-draw
 
 mutants:
 	$(PYTHON) dv/mutants/run.py $(MUTANT_FLAGS) --record $(MUTANT_UNITS)
 
-mutants-ci:
-	$(PYTHON) dv/mutants/run.py $(MUTANT_FLAGS) $(MUTANT_CI_UNITS)
+mutants-ci: | $(MUTANTS_AFTER)
+	$(call TIMED,mutants) $(PYTHON) dv/mutants/run.py $(MUTANT_FLAGS) $(MUTANT_CI_UNITS)
 
 # Adds rows for lines that are gone or no longer build, and keeps every other row.
 mutants-draw:
