@@ -98,13 +98,13 @@ Missed targets and features not yet built
        an egress release-queue register file. Hold is repaired after clock
        tree synthesis, which no layout has reached for egress.
    * - coverage of the cluster tests
-     - ``make coverage`` merges the unit and top-level suites (97.5 % of
-       lines, 97.5 % of branches, 113 of 132 cover points). The cluster bench
-       is built without coverage in CI, because coverage nearly doubles its
-       CPU time (``cluster/cold_start`` 181 to 332 CPU-s). With
-       ``CLUSTER_COVERAGE=1`` it is included, and two cluster tests added
-       0.6 % of lines and no cover point in a trial. The missed cover points
-       are in the first table.
+     - ``make coverage`` merges the unit and top-level suites. The cluster
+       bench is built without coverage in CI. ``CLUSTER_COVERAGE=1``
+       measures only the protocol, clock and compression units, and even
+       that costs ``cluster/cold_start`` 44 % more CPU (178 to 256 CPU-s),
+       which would take two-core CI to about 100 minutes. That test added
+       one line, three branches and no cover point to the unit and
+       top-level figures. ``CLUSTER_COVERAGE=all`` covers the whole core.
    * - mutant waivers and equivalence
      - All 30 drawn mutants run in ``make mutants-ci``. Two are waived:
        M05 (the check arbiter held at one pointer is still fair enough for

@@ -21,7 +21,8 @@ Coverage is taken from the same binaries and runs as the tests, so that CI
 does not build or run anything twice. The unit and top-level binaries are
 built with ``--coverage-line --coverage-user`` (toggle coverage is not used),
 and the cover-point files in ``dv/coverage`` are compiled into them. The
-cluster binary is built without coverage unless ``CLUSTER_COVERAGE=1``,
+cluster binary is built without coverage unless ``CLUSTER_COVERAGE=1``
+(protocol, clock and compression units) or ``all`` is given,
 because coverage nearly doubles its CPU time and the cluster suite is most of
 the CI time.
 ``dv/coverage/coverage.vlt`` turns coverage off for the testbench and model
