@@ -139,9 +139,11 @@ Missed targets and features not yet built
        (``tt_basic`` under Verilator on the netlist) does not build on a
        24 GB machine: Verilator was killed at 19.9 GB. So ``make gls``
        fails. Every gate-level run is zero-delay, without SDF.
-   * - precision with rate correction
-     - The cluster runs use RATE_LIMIT 0 or the value the cluster testbench
-       sets; the rate trim is not measured on its own.
+   * - rate correction in the cluster
+     - ``cluster/rate_correction`` runs the experiments' cluster with
+       RATE.SHIFT 5 and RATE_LIMIT 315,806 on seed 1 only. The other cluster
+       tests keep RATE_LIMIT 0, as the reference's experiments have no rate
+       correction.
 
 Weaknesses
 ----------
