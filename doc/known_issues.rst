@@ -93,7 +93,7 @@ Missed targets and features not yet built
        loaded machine. A ``--threads`` build of the cluster has not been
        measured.
    * - hold before placement
-     - ``make synth`` of the whole design meets 425 MHz at WC (+566 ps), but
+     - ``make synth`` of the whole design meets 425 MHz at WC (+497.5 ps), but
        its hold check at BC with the ideal clock is -1.7 ps on a path into
        an egress release-queue register file. Hold is repaired after clock
        tree synthesis, which no layout has reached for egress.

@@ -156,30 +156,30 @@ to time them). Both synthesis targets end with `syn/report_synth.py`, which
 splits a run by unit and submodule, counts flops by name in the netlist and
 classes each register by its declaration.
 
-The whole-design run below is of this landing's RTL before its last four
-changes (the packed order set in the protocol unit, the VL index carried
-through the synchronization engine, the event gating in egress and the
-register block, and memory inference switched back on). It took about 75
-minutes with 2 cores on a loaded machine.
+The whole-design run below is of this landing's RTL except the last change
+to the protocol state machine (a new correction marker waits for the last
+one, one gate). It took 80 minutes of synthesis and 22 minutes of timing
+reports with 2 cores on a loaded machine, with 5.5 GB peak.
 
 | unit | cells | flops | RAM macros | area (um2) | flop area (um2) |
 |---|---|---|---|---|---|
-| fl_egress | 372,344 | 50,549 | 92 | 86,813 | 18,425 |
-| fl_ingress (eight ports) | 209,705 | 41,591 | 32 | 37,525 | 15,160 |
-| fl_compress | 105,919 | 26,982 | 0 | 17,375 | 9,835 |
-| fl_protocol | 92,416 | 18,962 | 0 | 14,324 | 6,912 |
-| fl_regs | 69,720 | 8,390 | 32 | 17,934 | 3,058 |
-| fl_bufmgr | 63,735 | 4,149 | 76 | 67,711 | 1,512 |
+| fl_egress | 365,716 | 50,925 | 92 | 86,566 | 18,562 |
+| fl_ingress (eight ports) | 189,016 | 37,079 | 32 | 34,303 | 13,515 |
+| fl_compress | 105,947 | 27,030 | 0 | 17,397 | 9,852 |
+| fl_protocol | 95,078 | 19,636 | 0 | 14,717 | 7,157 |
+| fl_regs | 82,784 | 9,083 | 32 | 19,023 | 3,311 |
+| fl_bufmgr | 64,062 | 4,156 | 76 | 67,767 | 1,515 |
 | fl_forward | 10,693 | 1,088 | 34 | 21,439 | 397 |
-| fl_clock | 9,364 | 1,200 | 0 | 1,309 | 437 |
-| fl_tte top level | 1,478 | 226 | 0 | 200 | 82 |
-| whole design | 935,374 | 153,137 | 266 | 264,631 | 55,818 |
+| fl_clock | 9,522 | 1,200 | 0 | 1,324 | 437 |
+| fl_tte top level (with flattened ingress FIFOs) | 22,309 | 4,900 | 0 | 3,314 | 1,786 |
+| whole design | 945,127 | 155,097 | 266 | 265,850 | 56,532 |
 
-The whole design meets 425 MHz at WC before placement with +474 ps (minimum
-period 1,879 ps). The worst path runs from the schedule walk's init flag to
-a schedule RAM row select in egress. The worst hold check at BC with the
-ideal clock is -1.7 ps, into the read address of an egress release-queue
-register file (the register file's 50 ps hold time against an ideal clock).
+The whole design meets 425 MHz at WC before placement with +497.5 ps
+(minimum period 1,855 ps). The worst path runs from a register-block
+configuration flop to an egress deficit counter. The worst hold check at BC
+with the ideal clock is -1.7 ps, into the read address of an egress
+release-queue register file (the register file's 50 ps hold time against an
+ideal clock), which clock tree synthesis and hold repair in layout address.
 
 The largest flop groups:
 
