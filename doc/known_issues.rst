@@ -15,22 +15,6 @@ Failing tests and missed cover points
 
    * - test
      - reason
-   * - ``coverage/c_cm_stable_to_sync``
-     - No test takes a CM from STABLE back to SYNC. The unit tests of
-       sync loss and weak cycles start from other states, and the cluster
-       bench is built without coverage.
-   * - ``coverage/c_cm_sync_to_integrate``
-     - No test makes a synchronized CM lose sync and return to INTEGRATE.
-   * - ``coverage/c_sc_stable_to_sync``
-     - No test takes an SC from STABLE back to SYNC.
-   * - ``coverage/c_sm_cold_start_to_sync``
-     - No test has an SM in COLD_START integrate on a compressed IN of a
-       running cluster.
-   * - ``coverage/c_sm_sync_to_cold_start``
-     - No test shows a clique to a standard-integrity SM before it
-       reaches STABLE.
-   * - ``coverage/c_sc_high_synced``
-     - No test runs an SC in high-integrity mode.
    * - ``coverage/c_full_pcf_queue``
      - No test holds an egress port's tready low while engine PCFs are
        due on it, so the four-entry PCF queue never fills.
@@ -199,11 +183,13 @@ Weaknesses
        because several increments can meet in one cycle. A RAM would need
        two banks with update queues, as the per-link counters have, and wait
        states on reads that the register map promises to answer at once.
-   * - release marker overwrite
-     - The protocol state machine holds one release marker while another is
-       in the permanence queue. If a third is computed while one waits, the
-       waiting one is replaced. It needs the queue's release stalled for a
-       whole integration cycle, and no test shows it.
+   * - correction markers under software steps
+     - The state machine holds one correction marker while another waits in
+       the permanence queue, and starts no new one until the queue has taken
+       it. Software steps that cross three cycle ends while a marker waits
+       (about 320 ns) leave the correction point of one skipped cycle
+       unevaluated. ``protocol/marker_backlog`` shows two such steps with
+       every correction point evaluated.
    * - policer wrap (S5)
      - The TAT is 64-bit whole ns and cannot wrap in service. No test idles
        a VL for seconds, because the free-running timer cannot reach seconds
