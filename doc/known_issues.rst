@@ -15,48 +15,24 @@ Failing tests and missed cover points
 
    * - test
      - reason
-   * - ``coverage/c_full_pcf_queue``
-     - No test holds an egress port's tready low while engine PCFs are
-       due on it, so the four-entry PCF queue never fills.
-   * - ``coverage/c_full_compressed_queue``
-     - No test makes several compressed PCFs due in the same cycles, so
-       the compressed PCF queue never fills.
-   * - ``coverage/c_full_drop_jobs``
-     - No test makes drops on every port in the same cycles, so the
-       buffer manager's drop job queue never fills.
-   * - ``coverage/c_full_release_jobs``
-     - No test makes releases on every port in the same cycles as drops,
-       so the release job queue never fills.
    * - ``coverage/c_full_quota_updates``
-     - No test fills the buffer manager's quota update queue.
+     - The quota update queue cannot fill by design: it is popped in every
+       cycle in which it holds an entry and takes at most one push a cycle,
+       so it never holds more than one. The point stays to show it.
    * - ``coverage/c_full_egress_release``
-     - A port's release queue has an entry for every cell, so it fills
-       only when all 512 cells wait for release on one port. No test does
-       that.
+     - A port's release queue cannot fill by design: its full flag needs all
+       128 RAM words written behind the three-entry output stage and the
+       four-entry read register (519 entries), while every entry names the
+       head cell of a different frame and the buffer has 512 cells. The
+       point stays to show it.
    * - ``coverage/c_full_link_drops_egress``
      - The egress link-drop queue cannot fill by design: an access uses
        the bank only when the queue is empty, so at most one update waits
        when the next arrives (asserted). The point stays to show it.
-   * - ``coverage/c_full_link_drops_other``
-     - The ingress and engine link-drop queue (70 entries) fills only
-       with drops on every port at line rate together with engine drops.
-       No test does that.
    * - ``coverage/c_full_ingress_stage``
      - The staging FIFO is sized for the MAC contract, so it fills only
        if a MAC breaks the inter-frame gap, which the MAC model never
        does.
-   * - ``coverage/c_full_ingress_words``
-     - The ingress word FIFO fills only under a long stall of the buffer
-       writes, which no test makes.
-   * - ``coverage/c_full_ingress_frames``
-     - The ingress frame FIFO fills only under a long stall of the buffer
-       writes, which no test makes.
-   * - ``coverage/c_full_ingress_store``
-     - The ingress store queue fills only under a long stall of the
-       buffer writes, which no test makes.
-   * - ``coverage/c_full_ingress_vl``
-     - The ingress VL lookup queue fills only if the forwarding unit
-       stalls its answers, which no test makes.
 
 Missed targets and features not yet built
 -----------------------------------------

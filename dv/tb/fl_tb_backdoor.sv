@@ -1,10 +1,12 @@
 module fl_tb_backdoor
   import fl_tb_tests_regs_pkg::*;
+  import fl_tb_tests_cover_pkg::*;
 (
     input logic clk
 );
 
   localparam int LINK_WORD_W = fl_pkg::VL_IDX_W - 1;
+  localparam int NUM_PORTS = fl_pkg::NUM_PORTS;
 
   logic [LINK_WORD_W-1:0] word;
   int                     half;
@@ -42,6 +44,87 @@ module fl_tb_backdoor
         end
       endcase
       backdoor_pending = 0;
+    end
+  end
+
+  // STALL INJECTION
+  // A request is held back by forcing its valid low where it enters the buffer manager, so
+  // both sides see the same missing handshake and the request waits intact in ingress.
+  logic [NUM_PORTS-1:0] hold_write;
+  logic [NUM_PORTS-1:0] hold_commit;
+  logic                 hold_other;
+  int                   stall_left;
+
+  initial begin
+    stall_present = 1;
+    hold_write = '0;
+    hold_commit = '0;
+    hold_other = 1'b0;
+  end
+
+  always @(negedge clk) begin
+    if (stall_pending) begin
+      case (stall_target)
+        STALL_WRITE: hold_write = stall_ports;
+        STALL_COMMIT: hold_commit = stall_ports;
+        default: hold_other = 1'b1;
+      endcase
+      stall_left = stall_cycles;
+      stall_active = 1;
+      stall_pending = 0;
+    end else if (stall_active && --stall_left <= 0) begin
+      hold_write   = '0;
+      hold_commit  = '0;
+      hold_other   = 1'b0;
+      stall_active = 0;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_stall
+    always @(hold_write[p]) begin
+      if (hold_write[p]) force tb_top.u_dut.wr_valid[p] = 1'b0;
+      else release tb_top.u_dut.wr_valid[p];
+    end
+
+    always @(hold_commit[p]) begin
+      if (hold_commit[p]) force tb_top.u_dut.cmt_valid[p] = 1'b0;
+      else release tb_top.u_dut.cmt_valid[p];
+    end
+  end
+
+  // The link-drop updates of ingress and engine wait in their queue while it reads as empty.
+  always @(hold_other) begin
+    if (hold_other) force tb_top.u_dut.u_regs.u_link_drops.other_empty = 1'b1;
+    else release tb_top.u_dut.u_regs.u_link_drops.other_empty;
+  end
+
+  // QUEUES SEEN FULL
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_full
+    always @(posedge clk) begin
+      if (tb_top.u_dut.g_ingress[p].u_ingress.word_full) full_seen[FULL_WORDS] = 1'b1;
+      if (tb_top.u_dut.g_ingress[p].u_ingress.frame_full) full_seen[FULL_FRAMES] = 1'b1;
+      if (tb_top.u_dut.g_ingress[p].u_ingress.store_full) full_seen[FULL_STORE] = 1'b1;
+      if (tb_top.u_dut.g_ingress[p].u_ingress.u_parse.vl_full) full_seen[FULL_VL] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tb_top.u_dut.u_regs.u_link_drops.u_other_queue.count_r
+        == tb_top.u_dut.u_regs.u_link_drops.u_other_queue.DEPTH) begin
+      full_seen[FULL_LINK_OTHER] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tb_top.u_dut.u_protocol.u_dispatch.cmp_full) full_seen[FULL_CMP] = 1'b1;
+  end
+
+  // ENGINE PCF DESCRIPTORS
+  always @(posedge clk) begin
+    if (desc_watch && tb_top.u_dut.u_protocol.u_dispatch.o_desc_valid) begin
+      desc_type.push_back(int'(tb_top.u_dut.u_protocol.u_dispatch.o_desc.pcf_type));
+      desc_cycle.push_back(int'(tb_top.u_dut.u_protocol.u_dispatch.o_desc.cycle));
+      desc_memb.push_back(tb_top.u_dut.u_protocol.u_dispatch.o_desc.membership);
     end
   end
 

@@ -3,6 +3,38 @@ package fl_tb_tests_cover_pkg;
   import fl_tb_tests_pkg::*;
   import fl_tb_tests_regs_pkg::*;
 
+  // STALL REQUESTS
+  // fl_tb_backdoor takes a request on the falling clock edge and holds the stall for the
+  // given number of cycles.
+  typedef enum int {
+    STALL_WRITE,      // buffer writes of the ports in stall_ports
+    STALL_COMMIT,     // commits of the ports in stall_ports
+    STALL_LINK_OTHER  // per-link counter updates from ingress and engine
+  } stall_target_e;
+
+  bit            stall_present;
+  bit            stall_pending;
+  bit            stall_active;
+  stall_target_e stall_target;
+  logic    [7:0] stall_ports;
+  int            stall_cycles;
+
+  // Queues that fl_tb_backdoor saw full since the test last cleared full_seen
+  localparam int FULL_WORDS = 0;
+  localparam int FULL_FRAMES = 1;
+  localparam int FULL_STORE = 2;
+  localparam int FULL_VL = 3;
+  localparam int FULL_LINK_OTHER = 4;
+  localparam int FULL_CMP = 5;
+
+  bit      [5:0] full_seen;
+
+  // Engine PCF descriptors taken from the dispatcher while desc_watch is set
+  bit            desc_watch;
+  int            desc_type[$];
+  int            desc_cycle[$];
+  int unsigned   desc_memb[$];
+
   class fl_tests_cover extends fl_tests_regs;
 
     function new(virtual fl_core_if core, virtual fl_apb_if apbif);
@@ -21,6 +53,11 @@ package fl_tb_tests_cover_pkg;
         "copy_drops": copy_drops();
         "policer_skip": policer_skip();
         "cluster_one": cluster_one();
+        "ingress_stall": ingress_stall();
+        "link_drop_stall": link_drop_stall();
+        "chain_jobs": chain_jobs();
+        "pcf_queue_full": pcf_queue_full();
+        "compressed_queue_full": compressed_queue_full();
         default: super.run(test);
       endcase
     endtask
@@ -888,6 +925,358 @@ package fl_tb_tests_cover_pkg;
       expect_count("TT_WINDOW drops predicted", sb.reason_seen[7], 3);
       expect_count("TT_AGED copies predicted", sb.reason_seen[13], 1);
       expect_count("PCF_INVALID drops predicted", sb.reason_seen[15], 1);
+    endtask
+
+    // STALLS
+    task automatic stall(stall_target_e target, logic [7:0] ports, int cycles);
+      if (!stall_present) begin
+        error("fl_tb_backdoor is not bound into tb_top, so no stall can be injected");
+        return;
+      end
+      stall_target  = target;
+      stall_ports   = ports;
+      stall_cycles  = cycles;
+      stall_pending = 1;
+      wait_cycles(2);
+      if (stall_pending || !stall_active) error("stall request not taken");
+    endtask
+
+    task automatic wait_stall_over();
+      while (stall_active) wait_cycles(16);
+    endtask
+
+    function void expect_full(string what, int kind);
+      if (!full_seen[kind]) error($sformatf("%s: the stall never filled the queue", what));
+    endfunction
+
+    // INGRESS_STALL
+    // Injects stalls from the testbench backdoor, because no port traffic can hold back the
+    // buffer manager. A commit stall on port 2 fills the frame, store and word queues, and a
+    // write stall on port 4 fills the word queue and the VL result queue. Each burst holds
+    // a runt and a frame with a bad FCS among good ones, so drops are decided while the
+    // queues are full. The eight frames fit the staging FIFO, so o_rx_tready must stay high
+    // throughout.
+    task automatic ingress_stall();
+      int ports[2] = '{2, 4};
+      stall_target_e kinds[2] = '{STALL_COMMIT, STALL_WRITE};
+      start(1);
+      vl_set('hE02, RC, 2, 'h20, 1);
+      vl_set('hE04, BE, 4, 'h41);
+      link_up();
+
+      foreach (ports[i]) begin
+        int port = ports[i];
+        int vl = 'hE00 + port;
+        fl_frame f;
+        full_seen = '0;
+        stall(kinds[i], 8'(1 << port), 1500);
+        for (int n = 0; n < 8; n++) begin
+          f = frame(port, vl, n == 3 ? 40 : 60);
+          f.bad_fcs = n == 5;
+          send(f);
+        end
+        wait_stall_over();
+        wait_quiet_ingress();
+        $display("ingress_stall: port %0d, full queues 0x%02h", port, full_seen);
+        if (kinds[i] == STALL_COMMIT) begin
+          expect_full("commit stall, frame queue", FULL_FRAMES);
+          expect_full("commit stall, store queue", FULL_STORE);
+          expect_full("commit stall, word queue", FULL_WORDS);
+        end else begin
+          expect_full("write stall, word queue", FULL_WORDS);
+          expect_full("write stall, VL result queue", FULL_VL);
+        end
+      end
+      finish_traffic();
+      expect_count("RUNT drops predicted", sb.reason_seen[2], 2);
+      expect_count("MAC_ERROR drops predicted", sb.reason_seen[1], 2);
+      expect_count("copies", sb.copies_seen, 6 + 2 * 6);
+    endtask
+
+    // LINK_DROP_STALL
+    // Every port drops minimum frames as WRONG_PORT at line rate while the counter updates
+    // of ingress and engine are held by a stall from the testbench backdoor. The ports make
+    // at most eight drops in 27 cycles against one update a cycle, so only a stall fills the
+    // queue. Exactly 70 drops, its depth, are made, and the counters must show all of them
+    // once the updates resume.
+    task automatic link_drop_stall();
+      int counts[8] = '{9, 9, 9, 9, 9, 9, 8, 8};
+      int total = 0;
+      start(1);
+      vl_set('hE10, BE, 0, 'h02);
+      vl_set('hE11, BE, 1, 'h01);
+      link_up();
+
+      full_seen = '0;
+      stall(STALL_LINK_OTHER, '0, 1200);
+      foreach (counts[p])
+        for (int n = 0; n < counts[p]; n++) begin
+          send(frame(p, p == 0 ? 'hE11 : 'hE10, 60));
+          total++;
+        end
+      wait_stall_over();
+      expect_full("link-drop stall", FULL_LINK_OTHER);
+      wait_quiet_ingress();
+      finish_traffic();
+      expect_count("WRONG_PORT drops predicted", sb.reason_seen[5], total);
+      for (int p = 0; p < 8; p++) reg_check(drop_addr(p, 5));
+      reg_check(link_addr('hE10));
+      reg_check(link_addr('hE11));
+      $display("link_drop_stall: %0d drops on 8 ports under the stall", total);
+    endtask
+
+    // CHAIN_JOBS
+    // Every port drops a 1,514-byte frame with a bad FCS in the same cycles, so six-cell drop
+    // jobs arrive faster than the chain walk. Then 16 TT frames of six cells wait in slots
+    // of port 7 (port 6 for those from port 7) that have no instant, and they age together at
+    // a cluster-cycle boundary while every port again drops a long frame, so release and drop
+    // jobs meet.
+    task automatic chain_jobs();
+      longint cluster = 40000;
+      longint k;
+      longint at;
+      start(1);
+      for (int p = 0; p < 8; p++) begin
+        vl_set('hE20 + p, BE, p, 1 << ((p + 1) % 8));
+        vl_set('hE30 + p, TT, p, p == 7 ? 'h40 : 'h80, 0, 60 + 2 * p);
+        vl_set('hE38 + p, TT, p, p == 7 ? 'h40 : 'h80, 0, 61 + 2 * p);
+      end
+      for (int s = 60; s < 76; s++) slot_set(1, s, 1000, 15000);
+      swap();
+      link_up();
+
+      // drops together
+      at = core.cycle + 200;
+      for (int p = 0; p < 8; p++) begin
+        fl_frame f = frame(p, 'hE20 + p, 1514, at);
+        f.bad_fcs = 1;
+        send(f);
+      end
+      wait_quiet_ingress();
+      expect_count("MAC_ERROR drops predicted", sb.reason_seen[1], 8);
+
+      // aging burst with drops
+      k = next_cluster(cluster);
+      for (int p = 0; p < 8; p++) begin
+        send(timed(frame(p, 'hE30 + p, 1514), k * cluster + 1500));
+        send(timed(frame(p, 'hE38 + p, 1514), k * cluster + 3000));
+      end
+      for (int p = 0; p < 8; p++) begin
+        fl_frame f = timed(frame(p, 'hE20 + p, 1514), (k + 2) * cluster - 1250);
+        f.bad_fcs = 1;
+        send(f);
+      end
+      wait_until(cycle_at((k + 2) * cluster + 5000));
+      finish_traffic();
+      expect_count("TT_AGED copies predicted", sb.reason_seen[13], 16);
+      expect_count("MAC_ERROR drops predicted", sb.reason_seen[1], 16);
+      expect_count("TT copies", sb.tt_seen, 0);
+    endtask
+
+    // ENGINE PCF SINK
+    // Takes the frames of one egress port in place of its MAC, which is left stalled and is
+    // told after every tick that no beat waits for it. It runs just after the falling edge,
+    // once tick() has driven tready, so its own tready is the one the core samples.
+    fl_frame sunk[$];
+    longint  sunk_start[$];
+    bit      sink_stop;
+
+    task automatic pcf_sink(int port);
+      bit ready;
+      bit in_frame;
+      longint first;
+      byte unsigned bytes[$];
+      sunk.delete();
+      sunk_start.delete();
+      sink_stop = 0;
+      mac[port].tx_mode = TX_STALL;
+      while (!sink_stop || in_frame) begin
+        @(negedge core.clk);
+        #1;
+        if (ready && core.s_tx_tvalid[port]) begin
+          if (!in_frame) begin
+            in_frame = 1;
+            first = core.cycle;
+            bytes.delete();
+          end
+          for (int j = 0; j < 8; j++)
+            if (core.s_tx_tkeep[port][j]) bytes.push_back(core.s_tx_tdata[port][8*j+:8]);
+          if (core.s_tx_tlast[port]) begin
+            fl_frame f = new(port, 0, 0, bytes.size());
+            foreach (bytes[i]) f.data[i] = bytes[i];
+            sunk.push_back(f);
+            sunk_start.push_back(first);
+            in_frame = 0;
+          end
+        end
+        mac[port].tx_waiting = 0;
+        mac[port].tx_rise_seen = 0;
+        ready = !sink_stop || in_frame;
+        core.tx_tready[port] = ready;
+      end
+    endtask
+
+    function longint field(fl_frame f, int at, int bytes);
+      longint unsigned value = 0;
+      for (int i = 0; i < bytes; i++) value = (value << 8) | f.data[at+i];
+      return value;
+    endfunction
+
+    // PCF_QUEUE_FULL
+    // A lone SM in COLD_START sends a CS every CS_PERIOD to port 5, whose tready is held
+    // low, so the PCF queue fills and later CS frames are dropped. Once tready rises the
+    // oldest frames must leave first, each with a TC that carries its wait. The dispatch
+    // points read back from the TCs must lie on the grid of the CS frames sent after the
+    // stall, with no gap and no repeat in the queued ones and the dropped ones missing.
+    task automatic pcf_queue_full();
+      localparam int PORT = 5;
+      localparam int CS_PERIOD = 3000;
+      longint release_cycle;
+      longint first_dispatch;
+      longint period;
+      longint grid[$];
+      longint waits[$];
+      int batch;
+      int next;
+      start(0);
+      time_check = 0;
+      reg_write(fl_pkg::REG_NODE, 32'h00115A03);
+      reg_write(fl_pkg::REG_PCF_ETYPE, 32'h000088F7);
+      reg_write(fl_pkg::REG_PCF_VL, 32'h00000E40);
+      reg_write(fl_pkg::REG_SRC_MAC_LO, 32'h00C0FFEE);
+      reg_write(fl_pkg::REG_SRC_MAC_HI, 32'h00000002);
+      reg_write(fl_pkg::REG_CS_PERIOD, CS_PERIOD);
+      reg_write(fl_pkg::REG_LISTEN_TIMEOUT, 5000);
+      reg_write(fl_pkg::REG_PCF_PORTS, 1 << PORT);
+      mac[PORT].tx_mode = TX_STALL;
+      link_up();
+      reg_write(fl_pkg::REG_CTRL, 32'h110);
+
+      // ten CS periods against the stalled port
+      wait_cycles(int'((5000 + 10 * CS_PERIOD) / PERIOD_NS));
+      engine_state("SM sending CS", 2);
+      release_cycle = core.cycle;
+      fork
+        pcf_sink(PORT);
+      join_none
+      wait_cycles(int'(4 * CS_PERIOD / PERIOD_NS));
+      reg_write(fl_pkg::REG_CTRL, 32'h010);
+      wait_cycles(500);
+      sink_stop = 1;
+      wait_cycles(200);
+
+      // frames as the engine builds them
+      foreach (sunk[i]) begin
+        fl_frame f = sunk[i];
+        longint tc;
+        if (f.data.size() != 60) begin
+          error($sformatf("engine PCF %0d is %0d bytes long", i, f.data.size()));
+          continue;
+        end
+        if (int'(field(f, 0, 4)) != marker || field(f, 4, 2) != 'hE40)
+          error($sformatf("engine PCF %0d: DA 0x%012h", i, field(f, 0, 6)));
+        if (field(f, 6, 6) != 'h0002_00C0_FFEE || field(f, 12, 2) != 'h88F7)
+          error($sformatf("engine PCF %0d: SA 0x%012h, EtherType 0x%04h", i, field(f, 6, 6),
+                          field(f, 12, 2)));
+        if (field(f, 18, 4) != 1 << 3 || f.data[22] != 'h11 || f.data[23] != 'h5A ||
+            f.data[24] != 'h40)
+          error($sformatf("engine PCF %0d: membership 0x%08h, priority 0x%02h, domain 0x%02h, type 0x%02h",
+                          i, field(f, 18, 4), f.data[22], f.data[23], f.data[24]));
+        tc = field(f, 32, 8) >>> 16;
+        grid.push_back(fsm_free_ns(sunk_start[i]) - tc);
+        waits.push_back(tc);
+      end
+
+      // dispatch points on the grid of the CS frames sent after the stall, the queued ones
+      // known by a wait of over half a period
+      batch = 0;
+      while (batch < grid.size() && waits[batch] > CS_PERIOD / 2) batch++;
+      if (grid.size() < batch + 3) begin
+        error($sformatf("%0d CS frames after the queue drained, expected at least 3",
+                        grid.size() - batch));
+        return;
+      end
+      period = grid[grid.size()-1] - grid[grid.size()-2];
+      first_dispatch = grid[0];
+      for (int i = 0; i < grid.size(); i++) begin
+        longint step = grid[i] - first_dispatch;
+        longint n = (step + period / 2) / period;
+        if (step - n * period > 3 || step - n * period < -3)
+          error($sformatf("engine PCF %0d dispatched %0d ns after the first, off the %0d ns grid",
+                          i, step, period));
+        grid[i] = n;
+      end
+      for (int i = 1; i < grid.size(); i++)
+        if (i != batch && grid[i] != grid[i-1] + 1)
+          error($sformatf("CS %0d is period %0d, after period %0d", i, grid[i], grid[i-1]));
+      if (batch < fl_pkg::PCF_QUEUE_DEPTH || batch > fl_pkg::PCF_QUEUE_DEPTH + 1)
+        error($sformatf("%0d CS frames left when tready rose, expected the %0d queued and at most one started",
+                        batch, fl_pkg::PCF_QUEUE_DEPTH));
+      next = (fsm_free_ns(release_cycle) - first_dispatch + period - 1) / period;
+      if (grid[batch] < next || grid[batch] > next + 1)
+        error($sformatf("first CS after the stall is period %0d, expected %0d or %0d", grid[batch],
+                        next, next + 1));
+      $display("pcf_queue_full: %0d CS frames %0d ns apart, %0d queued through the stall, %0d dropped",
+               grid.size(), period, batch, grid[batch] - batch);
+      mac[PORT].tx_mode = TX_LINE;
+      finish_traffic();
+    endtask
+
+    // COMPRESSED_QUEUE_FULL
+    // A CM in COLD_START compresses four single-bit INs, one per cycle number, that arrive
+    // together, so their compressed INs are released in four consecutive cycles about 2,138
+    // cycles later. CS frames from all eight SMs are relayed in eight consecutive cycles
+    // about 36 cycles after they are sent, and the relays go first at the dispatcher. The
+    // offsets put the relays over the compressed releases, a few cycles apart to allow for
+    // the line clock. The engine sends to no port, so every descriptor is taken where the
+    // dispatcher hands it to egress, and each round must give the eight relayed CS frames and
+    // the four compressed INs exactly once.
+    task automatic compressed_queue_full();
+      int offsets[4] = '{2098, 2100, 2096, 2102};
+      int value;
+      cm_setup(2);
+      for (int p = 5; p < 8; p++) vl_set('hB20 + p, RC, p, 'h00, 0, 0, 'h50 + p, 0, 1, p);
+
+      send(pcf(4, 'hB24, 'h40, 0, 1 << 4, 0));
+      wait_quiet_ingress();
+      wait_cycles(2000);
+      engine_state("CM after a CS", 2);
+      full_seen = '0;
+
+      foreach (offsets[r]) begin
+        longint at = core.cycle + 50;
+        desc_type.delete();
+        desc_cycle.delete();
+        desc_memb.delete();
+        desc_watch = 1;
+        for (int i = 0; i < 4; i++) send(frame_at(sm_in(i, i, i * 20000), at));
+        for (int p = 0; p < 8; p++)
+          send(frame_at(pcf(p, 'hB20 + p, 'h40, 0, 1 << p, 0), at + offsets[r]));
+        $display("compressed_queue_full: round %0d, INs at cycle %0d, CS %0d cycles later", r, at,
+                 offsets[r]);
+        wait_quiet_ingress();
+        wait_cycles(6000);
+        desc_watch = 0;
+
+        for (int p = 0; p < 8; p++) begin
+          int n = 0;
+          foreach (desc_type[i]) if (desc_type[i] == 4 && desc_memb[i] == 1 << p) n++;
+          expect_count($sformatf("round %0d: relayed CS of SM %0d", r, p), n, 1);
+        end
+        for (int c = 0; c < 4; c++) begin
+          int n = 0;
+          foreach (desc_type[i])
+            if (desc_type[i] == 2 && desc_cycle[i] == c && desc_memb[i] == 1 << c) n++;
+          expect_count($sformatf("round %0d: compressed IN of cycle %0d", r, c), n, 1);
+        end
+        expect_count($sformatf("round %0d: engine PCFs", r), desc_type.size(), 12);
+        engine_state($sformatf("CM after round %0d", r), 2);
+      end
+      expect_full("compressed PCF queue", FULL_CMP);
+      read_raw(fl_pkg::REG_IRQ_STATUS, value);
+      if (value[0]) error("DROP set by the rounds");
+      reg_write(fl_pkg::REG_CTRL, 32'h012);
+      finish_traffic();
     endtask
 
   endclass
