@@ -65,8 +65,11 @@ top-level and cluster testbenches with assertions on, listed in
 cover-point coverage of the unit and top-level tests, merged and checked),
 `mutants-ci` (all 30 drawn mutants) and `formal-ci` (every SymbiYosys proof
 with a CPU limit each). Failing tests and missed cover points that are listed
-in [doc/known_issues.rst](doc/known_issues.rst) do not fail the run. Job
-counts come from `nproc`. Other targets: `make model` (protocol models, needs
+in [doc/known_issues.rst](doc/known_issues.rst) do not fail the run. The
+stages run in one `make -j$(nproc)` and share its job slots: the proofs run
+beside the cluster tests once the simulation builds are done, and the mutants
+after the tests. Every stage prints a `time <stage>:` line with its wall and
+CPU seconds. Other targets: `make model` (protocol models, needs
 Debian's `rumur`), `make synth`, `make synth-unit UNIT=<name>`, `make pnr
 UNIT=<name>`, `make gls`, `make formal`, `make mutants`, `make
 coverage-report COVER_DAT=<dir>`. How coverage is taken is in
@@ -84,9 +87,9 @@ not been met or measured are in [doc/known_issues.rst](doc/known_issues.rst).
 |---|---|---|
 | unit: buffer manager | 10 | all pass |
 | unit: compression engine | 12 | all pass |
-| unit: protocol state machine | 19 | all pass |
-| top level | 52 | all pass |
-| cluster (six cores) | 16 | all pass |
+| unit: protocol state machine | 24 | all pass |
+| top level | 61 | all pass |
+| cluster (six cores) | 17 | all pass |
 
 Figures from the top-level tests (each test prints a `RESULT` line):
 
@@ -118,6 +121,7 @@ and `o_sync_time` matched it within the specification's 4 ns (worst 3.3 ns).
 | `cluster/exp5` (exp3 and exp4 faults, high integrity) | 53 ns | 1 us | SM3 back within precision in the next cycle (13, 15, 17) |
 | `cluster/exp5_standard` (the same faults, standard) | 53 ns | none claimed | SM3 detects a clique and is back two cycles after each fault |
 | `cluster/exp6` (exp2, exp3 and exp5 faults together) | 55 ns | 1 us | SM3 back in the next cycle (13, 15, 17) |
+| `cluster/rate_correction` (no fault, rate correction on with RATE.SHIFT 5) | 53 ns (10 ns over the last 16 cycles) | 1 us | every node's rate within 2e-8 of the cluster's after 24 cycles |
 
 The review cases (`babbling_sm`, `relayed_cs_two_hops`, `lying_cluster_time`,
 `lying_cm`, `staggered_power_up`, `clock_offset_seconds`, `cm_rejoin`,
