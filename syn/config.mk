@@ -96,6 +96,15 @@ export CORE_MARGIN       ?= 2
 # overflowed in the channels between its RAM macro columns.
 export MACRO_PLACE_HALO   = 5 5
 
+# PORT PINS
+# Side pins of the forwarding unit go on M6. Its RAM macros sit against the die edges and block
+# M1 to M4, so an M4 side pin in front of one must climb to M5 inside the halo. With about 300
+# such pins on M4, detailed routing stalled in its first pass at 8.7 GB.
+IO_PLACER_H_forward = M6
+ifneq ($(IO_PLACER_H_$(UNIT)),)
+  export IO_PLACER_H = $(IO_PLACER_H_$(UNIT))
+endif
+
 # CLOCK TREE
 # Dummy loads are off because CTS can put one over a RAM macro, where detailed
 # placement then fails to legalize it.
