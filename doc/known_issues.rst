@@ -84,14 +84,19 @@ Missed targets and features not yet built
        and following a chain needs the quota, free list and release units
        with their 512-entry RAMs together.
    * - place and route
-     - ``make pnr`` refers the port delays to a core flop's clock pin, so
-       they follow the insertion delay at each corner. The clock unit passes
-       (WC setup +36.6 ps, hold +74.8 ps, BC +899.8 ps and +42.0 ps, no DRC
-       violation or unrouted net). The forwarding unit stops in global
-       routing on congestion in the channels between RAM macro columns (53
-       gcell edges over by one). Ingress, registers (2 ports), buffer
-       manager (2 ports), protocol (4 permanence entries), compression (8
-       points) and egress (1 port, 47,631 cells) have not been laid out.
+     - Missed after three attempts. ``make pnr`` passes for the clock unit
+       only (WC setup +36.6 ps, hold +74.8 ps, BC +899.8 ps and +42.0 ps,
+       no DRC violation or unrouted net). The forwarding unit passes global
+       routing with 5 um macro halos (WC setup +9.6 ps after global
+       routing), but its detailed routing either stalled (side pins on M4)
+       or grew past 12.9 GB by 20 % of the first pass (side pins on M6), and
+       both runs were stopped. The register unit (2 ports) and the
+       compression unit (8 points) reach detailed routing with WC setup
+       +284 ps and +584 ps after global routing, with no result at the time
+       of writing. Ingress, buffer manager (2 ports), protocol (4 permanence
+       entries) and egress (1 port, 47,631 cells) have not been laid out.
+       Detailed routing memory, not cell count, is what limits the units
+       with RAM macros on a 24 GB machine.
    * - gate-level run
      - ``make gls`` passes its RAM model check and the reset-from-X run in
        Icarus (the six control outputs known for 6,000 cycles after 20 reset

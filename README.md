@@ -256,27 +256,43 @@ the forwarding unit's tree has about 540 ps of insertion delay at WC and
 minimum delay, and outputs 706 ps and 20 ps.
 
 Units past about 40,000 cells are laid out at a reduced size set in
-`syn/config.mk` (cells from `make synth-unit` at that size):
+`syn/config.mk`. Cells are counted by the layout run's own synthesis.
 
 | unit | size in layout | cells at that size | cells at full size |
 |---|---|---|---|
 | clock | full | 9,258 | 9,258 |
 | forward | full | 11,898 | 11,898 |
 | ingress | one port (`PORT_INDEX 0`) | 24,553 | one instance per port |
-| regs | `NUM_PORTS 2` | 25,736 | 90,038 |
+| regs | `NUM_PORTS 2` | 31,336 | 90,038 |
 | bufmgr | `NUM_PORTS 2` | 31,483 | 64,150 |
-| compress | `NUM_PTS 8` | 25,883 | 102,666 |
+| compress | `NUM_PTS 8` | 26,521 | 102,666 |
 | protocol | `PERMQ_DEPTH 4`, `CMPQ_DEPTH 2` | 43,316 | 79,861 |
 | egress | `NUM_PORTS 1` | 47,631 | 324,314 |
 
 | unit | size | cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | unrouted | DRC | hours | peak GB | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | clock | full | 9,258 | +36.6 | +74.8 | +899.8 | +42.0 | 0 | 0 | 1.15 | 3.4 | passes |
-| forward | full | 11,898 | | | | | | | | 1.2 | stops in global routing |
+| forward | full | 11,898 | | | | | | | 1.4 | 8.7 | stopped in detailed routing |
 
-The forwarding unit stops in global routing on congestion in the 4 um
-channels between its RAM macro columns (53 gcell edges over by one). The
-other units have not been laid out yet (see the known issues).
+Only the clock unit has passed. The forwarding unit now gets through global
+routing with no overflow, because its RAM macros keep 5 um clear on each
+side (at 2 um it overflowed in the channels between macro columns). Its
+setup slack after global routing is +11.6 ps at WC. Detailed routing then
+stalled in its first pass at 8.7 GB with one thread busy, and the run was
+stopped. The macros sit against the die edges and block M1 to M4, so about
+300 of the unit's 3,579 port pins, which were placed on M4 at the sides,
+had to climb to M5 inside the halo. The side pins of this unit are now on
+M6. With them the first pass reached 20 % in 9 minutes with no violation,
+but its memory grew by about 1 GB a minute to 12.9 GB, and that run was
+stopped as well.
+
+The register unit (two ports) and the compression unit (8 points) reach
+detailed routing with no global routing overflow and a WC setup slack of
++284 ps and +584 ps after global routing. Detailed routing needs far more
+memory than the earlier stages (the register unit passed 10 GB at 20 % of
+its first pass), so the remaining runs go one at a time.
+Ingress, buffer manager, protocol and egress have not been laid out yet
+(see the known issues).
 
 ### Gate level (`make gls`)
 
