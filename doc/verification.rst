@@ -277,15 +277,41 @@ Gate level
 ----------
 
 We simulate the whole-design netlist from ``make synth`` with functional
-models and no timing, so every gate-level run is zero-delay. Cell models are
-written at run time from the PDK's slow-corner RVT liberty files, and the RAM
-macros use the models in ``dv/gls``, which follow the contract of the
-wrappers in ``rtl/common``. ``make gls-rams`` checks those models against a
-reference. ``make gls-x`` starts Icarus from X, holds ``i_rst_n`` low for 20
-cycles with the MAC streams and APB idle, and requires ``o_rx_tready``,
-``o_tx_tvalid``, ``o_pready``, ``o_pslverr``, ``o_sync_valid`` and ``o_irq``
-to be 0 or 1 for the next 6,000 cycles, which covers the 4,096-cycle table
-sweep. ``make gls-test`` runs ``tt_basic`` with the unchanged top-level
-testbench under Verilator. ``make gls`` runs the three in turn, and a
-missing netlist or tool fails it.
+models and no timing, so every gate-level run is zero-delay and uses no SDF.
+``dv/gls/fl_gls_netlist.py`` first rewrites the netlist. It reads each cell's
+function from the PDK's slow-corner RVT liberty files, turns every
+combinational cell into one continuous assignment and places the flops of a
+module in one always block. The module hierarchy is kept, with one file per
+module. The RAM macros use the models in ``dv/gls``, which follow the
+contract of the wrappers in ``rtl/common``. A cell whose function is not a
+plain expression or a rising-edge flop fails the rewrite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - target
+     - simulator
+     - check
+   * - ``gls-rams``
+     - Verilator
+     - The macro models against a reference of the wrappers' contract.
+   * - ``gls-x``
+     - Icarus
+     - Starts from X and holds ``i_rst_n`` low for 20 cycles with the MAC
+       streams and APB idle. ``o_rx_tready``, ``o_tx_tvalid``, ``o_pready``,
+       ``o_pslverr``, ``o_sync_valid`` and ``o_irq`` must then be 0 or 1 for
+       6,000 cycles, which covers the 4,096-cycle table sweep.
+   * - ``gls-test``
+     - Verilator
+     - ``tt_basic`` with the top-level testbench, checked against the
+       switch model as in RTL simulation.
+
+The testbench sources are used unchanged, but ``fl_tb_backdoor.sv`` is left
+out of ``gls-test`` because the registers it writes do not exist in the
+netlist. A test that presets counters through it fails on the netlist.
+``make gls`` runs the three targets in turn, and a missing netlist or tool
+fails it. Every step runs under a virtual memory limit of 9.5 GB
+(``GLS_MEM_KB``), so a step that outgrows a shared machine fails instead of
+being killed.
 
