@@ -296,13 +296,20 @@ Ingress, buffer manager, protocol and egress have not been laid out yet
 
 ### Gate level (`make gls`)
 
-On the previous landing's netlist (946,702 cells, zero-delay, no SDF),
-`make gls-rams` checks the RAM macro models against the wrappers (34,197
-reads, no mismatch) and `make gls-x` starts Icarus from X and finds
-`o_rx_tready`, `o_tx_tvalid`, `o_pready`, `o_pslverr`, `o_sync_valid` and
-`o_irq` known in every one of 6,000 cycles after reset (about 25 minutes).
-`make gls-test`, `tt_basic` on the netlist under Verilator, does not build on
-a 24 GB machine, so `make gls` fails (see the known issues).
+The netlist is rewritten before simulation (`dv/gls/fl_gls_netlist.py`):
+every combinational cell becomes one assignment with the function from the
+PDK's liberty files, and the flops of a module share one always block. The
+runs are zero-delay, without SDF.
+
+| step | netlist | result | time | peak memory |
+|---|---|---|---|---|
+| `make gls-rams` | RAM macro models against the wrappers | 34,197 reads, no mismatch | 43 s | 0.3 GB |
+| `make gls-x` | this landing's (944,861 cells) | from X in Icarus, `o_rx_tready`, `o_tx_tvalid`, `o_pready`, `o_pslverr`, `o_sync_valid` and `o_irq` known in every one of 6,000 cycles after reset | 15 min compile, 9 min run | 5.3 GB |
+| `make gls-test` (`tt_basic`) | previous landing's (935,108 cells) | passes: 327 of 327 copies, worst TT start 1 cycle | 45 min build, 33 min run | 7.1 GB |
+
+`make gls-test` on this landing's netlist has not been run to the end (see
+the known issues). Tests that use the testbench backdoor cannot run on the
+netlist, because the registers it writes are gone after synthesis.
 
 ### Protocol models (`make model`)
 
