@@ -44,14 +44,13 @@ Missed targets and features not yet built
    * - item
      - state
    * - CI time
-     - ``.ci/run`` took 38 minutes on 8 cores, against an aim of 30, with
-       coverage, the 30 mutants and the nine proofs now part of it. On 2
-       cores it is projected at about 90 minutes from the measured parts
-       (5,374 CPU-s of tests, about 40 CPU-minutes of simulation builds,
-       about 20 minutes of mutants and proofs) but has not been run there.
-       The cluster suite's CPU per cycle rises by about 40 % on a heavily
-       loaded machine. A ``--threads`` build of the cluster has not been
-       measured.
+     - ``.ci/run`` took 2,560 s (43 minutes) on 8 cores against an aim of
+       30, on a machine that was also running layout and gate-level jobs
+       (10,157 CPU-s). The previous landing took 5,286 s (88 minutes) on 2
+       cores, measured with the run pinned to two cores and all other work
+       kept off them. This landing has about 10 % more CPU, so about 90 to
+       95 minutes is projected on 2 cores. It has not been run on an idle
+       8-core machine or on 2 cores with this landing's tests.
    * - hold before placement
      - ``make synth`` of the whole design meets 425 MHz at WC (+497.5 ps), but
        its hold check at BC with the ideal clock is -1.7 ps on a path into

@@ -164,9 +164,8 @@ have no coverage file.
 Results
 -------
 
-The figures below come from the unit and top-level suites, run with
-``dv/run_tests.py`` and merged with ``make coverage-report``, on the RTL of
-this landing before the last changes to the egress and register blocks.
+The figures below come from ``make coverage`` in a full ``.ci/run`` of this
+landing (unit and top-level suites):
 
 .. list-table::
    :header-rows: 1
@@ -177,62 +176,42 @@ this landing before the last changes to the egress and register blocks.
      - branches
      - cover points
    * - unit and top-level suites
-     - 97.5 % (669 of 686)
-     - 97.5 % (1,083 of 1,111)
-     - 113 of 132
+     - 97.7 %
+     - 97.9 %
+     - 128 of 132
 
-A trial with ``cluster/cold_start`` and ``cluster/exp5`` added 0.6 % of lines
-and no cover point. 331 points are excluded by 27 rules. The unhit points are
-mostly arms of the TT service and aging sweep, the packing paths of the
-egress release queue, saturation arms of counters, and two default arms that
-the encoding may not reach (``fl_prot_fsm`` and ``fl_ing_write``). The case
-arms of ``class_slot`` in ``fl_buf_quota`` read zero although all three
-classes pass through it, which looks like the same Verilator behaviour as
-for constant functions. It is not excluded.
+331 points are excluded by 27 rules. The unhit points are mostly arms of
+the TT service and aging sweep, the packing paths of the egress release
+queue, saturation arms of counters, and two default arms that the encoding
+may not reach (``fl_prot_fsm`` and ``fl_ing_write``). The case arms of
+``class_slot`` in ``fl_buf_quota`` read zero although all three classes pass
+through it, which looks like the same Verilator behaviour as for constant
+functions. It is not excluded.
 
-The missed cover points, and the kind of test that would hit each:
+The missed cover points:
 
 .. list-table::
    :header-rows: 1
    :widths: 35 65
 
    * - points
-     - test that would hit them
-   * - ``c_sm_to_disabled``, ``c_sc_to_disabled``, ``c_cm_to_disabled``
-     - clear ENGINE_EN of a synchronized node of each role (protocol unit)
-   * - ``c_cm_sync_to_integrate``, ``c_cm_stable_to_sync``,
-       ``c_sc_stable_to_sync``
-     - sync loss or a weak cycle after the node has reached SYNC or STABLE,
-       as ``protocol/sync_loss`` and ``protocol/weak_loss_*`` do for other
-       states
-   * - ``c_sm_sync_to_cold_start``
-     - a clique seen by a standard SM before it reaches STABLE
-   * - ``c_sm_cold_start_to_sync``
-     - an SM that times out into COLD_START while the cluster runs and then
-       integrates on a compressed IN (``cluster/staggered_power_up`` may)
-   * - ``c_sc_high_synced``
-     - an SC in high-integrity mode
+     - why
+   * - ``c_full_quota_updates``
+     - cannot fill: popped in every cycle in which it holds an entry
    * - ``c_full_egress_release``
-     - all 512 cells waiting for release on one port
+     - cannot fill: it would need 519 entries, one per frame head cell, of
+       512 cells
    * - ``c_full_link_drops_egress``
-     - none: the egress link-drop queue cannot fill by design, because an
-       access uses its bank only when the queue is empty
-   * - ``c_full_link_drops_other``
-     - ingress drops on all eight ports at line rate with protocol and
-       compression drops in the same cycles
-   * - ``c_full_ingress_stage``, ``c_full_ingress_words``,
-       ``c_full_ingress_frames``, ``c_full_ingress_store``,
-       ``c_full_ingress_vl``
-     - a MAC model that breaks the inter-frame gap for a burst, or a long
-       stall of the buffer writes. The staging RAM is sized for the MAC
-       contract, so the first may be unreachable.
-   * - ``c_full_pcf_queue``, ``c_full_compressed_queue``
-     - engine PCFs dispatched to a port held by ``tready`` low, and several
-       compressed PCFs due in the same cycles
-   * - ``c_full_drop_jobs``, ``c_full_release_jobs``,
-       ``c_full_quota_updates``
-     - drops and releases on all ports in the same cycles (buffer manager
-       unit, random)
+     - cannot fill: an access uses its bank only when the queue is empty
+   * - ``c_full_ingress_stage``
+     - fills only if a MAC breaks the inter-frame gap, which the MAC
+       contract excludes (a write stall injected from the testbench backdoor
+       does fill it)
+
+Queues that ports alone cannot fill are filled by top-level tests that
+inject a stall from the testbench backdoor (``top/ingress_stall``,
+``top/link_drop_stall``), with every frame's fate, the counters and
+``o_rx_tready`` still checked against the model.
 
 Simulation cost
 ---------------

@@ -127,28 +127,32 @@ The review cases (`babbling_sm`, `relayed_cs_two_hops`, `lying_cluster_time`,
 `lying_cm`, `staggered_power_up`, `clock_offset_seconds`, `cm_rejoin`,
 `remnant`, `cold_start`) pass with the same worst offset (49 to 53 ns).
 
-Cost, measured in the `.ci/run` below (`make test`, eight tests at once on
-an 8-core machine, load about 8 to 10):
+Cost, measured in the `.ci/run` below (`make test`, on an 8-core machine
+that was also running layout and gate-level jobs):
 
-| test | cluster cycles | CPU-seconds | cluster cycles per CPU-second |
-|---|---|---|---|
-| each of `exp1` to `exp6`, `exp5_standard` | 1,451,542 | 439 to 455 | 3,190 to 3,310 |
-| `remnant` | 913,942 | 277 | 3,300 |
-| `babbling_sm`, `relayed_cs_two_hops`, `lying_cluster_time`, `lying_cm`, `staggered_power_up`, `cm_rejoin` | 720,742 | 217 to 229 | 3,150 to 3,320 |
-| `clock_offset_seconds` | 601,542 | 183 | 3,280 |
-| `cold_start` | 380,742 | 116 | 3,280 |
-| suite | | 5,034 | |
+| test | cluster cycles | CPU-seconds |
+|---|---|---|
+| each of `exp1` to `exp6`, `exp5_standard`, `rate_correction` | 1,451,542 | 471 to 506 |
+| `remnant` | 913,942 | 285 |
+| `babbling_sm`, `relayed_cs_two_hops`, `lying_cluster_time`, `lying_cm`, `staggered_power_up`, `cm_rejoin` | 720,742 | 217 to 230 |
+| `clock_offset_seconds` | 601,542 | 197 |
+| `cold_start` | 380,742 | 119 |
+| suite | | 5,803 |
 
 The same binary costs about 40 % more CPU per cycle at a load of 15 to 19
-than at 10, so figures depend on the machine's load. The previous landing's
-suite took 6,094 CPU-s at a load of about 12.
+than at 10, so these figures depend on the machine's load.
 
-A full `.ci/run` in a fresh clone with an empty HOME, which runs lint, elab,
-the 109 tests, coverage, the 30 mutants and the nine proofs, took 2,278 s
-(38 minutes) on 8 cores and passed. The test suites took 901 s of it and
-5,374 CPU-s. On 2 cores it is projected from the same parts at about 90
-minutes (the tests about 45, the simulation builds about 20, mutants and
-proofs about 20); it has not been run there.
+### CI time (`.ci/run`)
+
+| run | machine | tests | wall | CPU-seconds | result |
+|---|---|---|---|---|---|
+| this landing, fresh clone, empty HOME | 8 cores, shared with layout and gate-level runs (load 7 to 15 besides CI) | 124 | 2,560 s (43 min) | 10,157 | passes |
+| previous landing, fresh clone, empty HOME, pinned to 2 cores with all other work kept off them | 2 cores | 109 | 5,286 s (88 min) | | passes |
+
+The test stage took 1,388 s and 6,219 CPU-s of the 8-core run, the
+simulation builds about 2,400 CPU-s, the mutants 288 s and the proofs ran
+beside the cluster tests. On 2 cores this landing is projected at about 90
+to 95 minutes from the 2-core run and the 10 % more CPU of this landing.
 
 ### Synthesis (`make synth`, ASAP7, slow corner WC, 425 MHz)
 
@@ -229,14 +233,18 @@ entries 43,316 cells and +109 ps.
 ### Coverage (`make coverage`)
 
 Line and branch coverage of the RTL and the test plan's 132 cover points,
-over the unit and top-level suites. The cluster bench is built without
-coverage in CI, because coverage nearly doubles its CPU time.
+over the unit and top-level suites, from the `.ci/run` above. The cluster
+bench is built without coverage in CI, because coverage costs it about 44 %
+more CPU even when limited to the synchronization units (see the known
+issues).
 
 | run | lines | branches | cover points |
 |---|---|---|---|
-| unit and top-level suites | 97.5 % | 97.5 % | 113 of 132 |
+| unit and top-level suites | 97.7 % | 97.9 % | 128 of 132 |
 
-The 19 missed points are listed, each with its reason, in the known issues.
+Of the four missed points, three are queues shown unable to fill by design
+and one needs a MAC that breaks the inter-frame gap. Each is listed with its
+reason in the known issues.
 
 ### Layout (`make pnr`)
 
