@@ -75,6 +75,22 @@ UNIT=<name>`, `make gls`, `make formal`, `make mutants`, `make
 coverage-report COVER_DAT=<dir>`. How coverage is taken is in
 [doc/verification.rst](doc/verification.rst).
 
+## Release 1.0 status
+
+The register map reports version 1.0. Every feature of the specification is
+built, and the known issues list no data corruption and no hang. The release
+checks were run from fresh clones, and not all of them pass:
+
+| check | how it was run | result |
+|---|---|---|
+| `.ci/run` | fresh clone, empty HOME, 8 cores | passes (lint, elab, 124 tests, coverage, 30 mutants, nine proofs) |
+| `make synth` | fresh clone, RTL of this landing but for one gate in the protocol state machine | 945,127 cells, 266 RAM macros, +497.5 ps at WC |
+| `make pnr` | each unit from a fresh clone, one or two at a time | the clock unit passes; the other units have not finished (see Layout) |
+| `make gls` | this landing's netlist | RAM model check and reset from X pass; the top-level test passed on the previous landing's netlist only (see Gate level) |
+
+Layout is the open item: detailed routing of the units with RAM macros
+needs more memory than a 24 GB machine gives two runs at a time.
+
 ## Measured results
 
 Figures below were measured on the RTL of this landing unless a row says
@@ -329,19 +345,20 @@ and leave out is in [doc/models.rst](doc/models.rst).
 
 Every proof runs in CI with a limit of 900 CPU-s per solver process, and a
 limit hit fails it. Each property also runs as concurrent SVA in the unit
-testbench builds. Times were measured on a loaded 8-core machine.
+testbench builds. CPU times are the `time formal <proof>` lines of the
+`.ci/run` above, on a loaded 8-core machine.
 
 | proof | size or depth | method | CPU-s | result |
 |---|---|---|---|---|
-| `fifo` | depth 4 and 3 | abc pdr, cover | 8 | pass |
-| `rr_arb` | 8, 9 and 18 requesters | abc pdr, cover | 92 | pass |
-| `buf_free` | induction depth 3 | k-induction, cover | 75 | pass |
-| `buf_release` | induction depth 2 | k-induction, cover | 463 | pass |
-| `cmp_fta` | induction depth 7 | k-induction, cover | 27 | pass |
-| `cmp_slots` | induction depth 4 | k-induction, cover | 35 | pass |
-| `regs_tbl` | | abc pdr, cover | 40 | pass |
-| `prot_order` | 6 entries, 8 data bits, depth 3 | k-induction, cover | about 325 | pass |
-| `permq` | 8 entries, depth 3 | k-induction, cover | 67 | pass |
+| `fifo` | depth 4 and 3 | abc pdr, cover | 3 | pass |
+| `rr_arb` | 8, 9 and 18 requesters | abc pdr, cover | 32 | pass |
+| `buf_free` | induction depth 3 | k-induction, cover | 34 | pass |
+| `buf_release` | induction depth 2 | k-induction, cover | 287 | pass |
+| `cmp_fta` | induction depth 7 | k-induction, cover | 15 | pass |
+| `cmp_slots` | induction depth 4 | k-induction, cover | 19 | pass |
+| `regs_tbl` | | abc pdr, cover | 14 | pass |
+| `prot_order` | 6 entries, 8 data bits, depth 3 | k-induction, cover | 330 | pass |
+| `permq` | 8 entries, depth 3 | k-induction, cover | 49 | pass |
 
 The permanence queue is proved at 8 of its 32 entries, and the buffer
 manager's link chain is left out of the ownership proof; the reasons are in
@@ -355,5 +372,5 @@ its rows, built once at -O1, and `+mutant=<row>` makes one row active at a
 time, so a mutant costs one run of its test. 27 rows are killed by their own
 test or by a second test named in the table, M24 is shown equivalent (its
 flag has no reader but an assertion), and M05 and M29 are waived with their
-reasons in the table. The whole run took about 640 CPU-s on a loaded
-machine.
+reasons in the table. In the `.ci/run` above the whole run took 288 s and
+684 CPU-s.
