@@ -97,13 +97,10 @@ Missed targets and features not yet built
        Detailed routing memory, not cell count, is what limits the units
        with RAM macros on a 24 GB machine.
    * - gate-level run
-     - ``make gls`` passes its RAM model check and the reset-from-X run on
-       this landing's netlist. Its top-level test (``tt_basic`` under
-       Verilator) passed on the previous landing's netlist (Verilator
-       7.1 GB, build about 45 minutes, run 33 minutes on a loaded machine),
-       but has not been run to the end on this landing's netlist. Tests that
-       use the testbench backdoor cannot run on the netlist. Every
-       gate-level run is zero-delay, without SDF.
+     - ``make gls`` passes on this landing's netlist, each step run on its
+       own. Only ``tt_basic`` runs on the netlist (22 minutes), and tests
+       that use the testbench backdoor cannot. Every gate-level run is
+       zero-delay, without SDF.
    * - rate correction in the cluster
      - ``cluster/rate_correction`` runs the experiments' cluster with
        RATE.SHIFT 5 and RATE_LIMIT 315,806 on seed 1 only. The other cluster

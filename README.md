@@ -86,7 +86,7 @@ checks were run from fresh clones, and not all of them pass:
 | `.ci/run` | fresh clone, empty HOME, 8 cores | passes (lint, elab, 124 tests, coverage, 30 mutants, nine proofs) |
 | `make synth` | fresh clone, RTL of this landing but for one gate in the protocol state machine | 945,127 cells, 266 RAM macros, +497.5 ps at WC |
 | `make pnr` | each unit from a fresh clone, one or two at a time | the clock unit passes; the other units have not finished (see Layout) |
-| `make gls` | this landing's netlist | RAM model check and reset from X pass; the top-level test passed on the previous landing's netlist only (see Gate level) |
+| `make gls` | this landing's netlist, one step at a time | passes: RAM model check, reset from X and `tt_basic` on the netlist |
 
 Layout is the open item: detailed routing of the units with RAM macros
 needs more memory than a 24 GB machine gives two runs at a time.
@@ -329,10 +329,9 @@ runs are zero-delay, without SDF.
 |---|---|---|---|---|
 | `make gls-rams` | RAM macro models against the wrappers | 34,197 reads, no mismatch | 43 s | 0.3 GB |
 | `make gls-x` | this landing's (944,861 cells) | from X in Icarus, `o_rx_tready`, `o_tx_tvalid`, `o_pready`, `o_pslverr`, `o_sync_valid` and `o_irq` known in every one of 6,000 cycles after reset | 15 min compile, 9 min run | 5.3 GB |
-| `make gls-test` (`tt_basic`) | previous landing's (935,108 cells) | passes: 327 of 327 copies, worst TT start 1 cycle | 45 min build, 33 min run | 7.1 GB |
+| `make gls-test` (`tt_basic`) | this landing's (944,861 cells) | passes: 327 of 327 copies, worst TT start 1 cycle, 7 predicted drops | 10 min Verilator, 12 min C++ (3 jobs), 22 min run | 7.2 GB |
 
-`make gls-test` on this landing's netlist has not been run to the end (see
-the known issues). Tests that use the testbench backdoor cannot run on the
+Each step was run on its own on a machine shared with layout runs. Tests that use the testbench backdoor cannot run on the
 netlist, because the registers it writes are gone after synthesis.
 
 ### Protocol models (`make model`)
