@@ -44,9 +44,9 @@ Missed targets and features not yet built
    * - item
      - state
    * - CI time
-     - ``.ci/run`` took 2,560 s (43 minutes) on 8 cores against an aim of
-       30, on a machine that was also running layout and gate-level jobs
-       (10,157 CPU-s). The previous landing took 5,286 s (88 minutes) on 2
+     - ``.ci/run`` took 2,135 s (36 minutes) on 8 cores against an aim of
+       30, on a machine that was also running a layout and a gate-level job
+       (10,292 CPU-s). The previous landing took 5,286 s (88 minutes) on 2
        cores, measured with the run pinned to two cores and all other work
        kept off them. This landing has about 10 % more CPU, so about 90 to
        95 minutes is projected on 2 cores. It has not been run on an idle

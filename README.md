@@ -162,11 +162,12 @@ than at 10, so these figures depend on the machine's load.
 
 | run | machine | tests | wall | CPU-seconds | result |
 |---|---|---|---|---|---|
-| this landing, fresh clone, empty HOME | 8 cores, shared with layout and gate-level runs (load 7 to 15 besides CI) | 124 | 2,560 s (43 min) | 10,157 | passes |
+| this landing, fresh clone, empty HOME | 8 cores, shared with a layout and a gate-level run (load 4 to 8 besides CI) | 124 | 2,135 s (36 min) | 10,292 | passes |
+| this landing before its last documentation changes, the same way | 8 cores, shared with layout and gate-level runs (load 7 to 15 besides CI) | 124 | 2,560 s (43 min) | 10,157 | passes |
 | previous landing, fresh clone, empty HOME, pinned to 2 cores with all other work kept off them | 2 cores | 109 | 5,286 s (88 min) | | passes |
 
-The test stage took 1,388 s and 6,219 CPU-s of the 8-core run, the
-simulation builds about 2,400 CPU-s, the mutants 288 s and the proofs ran
+In the first run the test stage took 1,373 s and 6,494 CPU-s, the
+simulation builds about 2,400 CPU-s and the mutants 269 s, and the proofs ran
 beside the cluster tests. On 2 cores this landing is projected at about 90
 to 95 minutes from the 2-core run and the 10 % more CPU of this landing.
 
