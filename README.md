@@ -163,7 +163,7 @@ than at 10, so these figures depend on the machine's load.
 | run | machine | tests | wall | CPU-seconds | result |
 |---|---|---|---|---|---|
 | this landing, fresh clone, empty HOME | 8 cores, shared with a layout and a gate-level run (load 4 to 8 besides CI) | 124 | 2,135 s (36 min) | 10,292 | passes |
-| this landing before its last documentation changes, the same way | 8 cores, shared with layout and gate-level runs (load 7 to 15 besides CI) | 124 | 2,560 s (43 min) | 10,157 | passes |
+| an earlier commit of this landing (same RTL and tests), the same way | 8 cores, shared with layout and gate-level runs (load 7 to 15 besides CI) | 124 | 2,560 s (43 min) | 10,157 | passes |
 | previous landing, fresh clone, empty HOME, pinned to 2 cores with all other work kept off them | 2 cores | 109 | 5,286 s (88 min) | | passes |
 
 In the first run the test stage took 1,373 s and 6,494 CPU-s, the
