@@ -85,7 +85,7 @@ checks were run from fresh clones, and not all of them pass:
 |---|---|---|
 | `.ci/run` | fresh clone, empty HOME, 8 cores | passes (lint, elab, 124 tests, coverage, 30 mutants, nine proofs) |
 | `make synth` | fresh clone, RTL of this landing but for one gate in the protocol state machine | 945,127 cells, 266 RAM macros, +497.5 ps at WC |
-| `make pnr` | each unit from a fresh clone, one or two at a time | the clock unit passes (run on the previous landing; nothing it uses has changed since); the other units have not finished (see Layout) |
+| `make pnr` | each unit from a fresh clone, one or two at a time | the clock unit passes (run on the previous landing's RTL and config, not repeated); the other units have not finished (see Layout) |
 | `make gls` | this landing's netlist, one step at a time | passes: RAM model check, reset from X and `tt_basic` on the netlist |
 
 Layout is the open item: detailed routing of the units with RAM macros
