@@ -85,7 +85,8 @@ Missed targets and features not yet built
    * - place and route
      - Missed after three attempts. ``make pnr`` passes for the clock unit
        only (WC setup +36.6 ps, hold +74.8 ps, BC +899.8 ps and +42.0 ps,
-       no DRC violation or unrouted net). The forwarding unit passes global
+       no DRC violation or unrouted net, on the previous landing's RTL and
+       config). The forwarding unit passes global
        routing with 5 um macro halos (WC setup +9.6 ps after global
        routing), but its detailed routing either stalled (side pins on M4)
        or grew past 12.9 GB by 20 % of the first pass (side pins on M6), and
