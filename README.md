@@ -313,7 +313,9 @@ stopped as well.
 
 The register unit (two ports) and the compression unit (8 points) reach
 detailed routing with no global routing overflow and a WC setup slack of
-+284 ps and +584 ps after global routing. Detailed routing needs far more
++284 ps and +584 ps after global routing. The compression unit's detailed
+routing went from 4,082 violations after its first pass to 555 after its
+second, at 9.8 GB, and had not finished when these notes were written. Detailed routing needs far more
 memory than the earlier stages (the register unit passed 10 GB at 20 % of
 its first pass), so the remaining runs go one at a time.
 Ingress, buffer manager, protocol and egress have not been laid out yet
