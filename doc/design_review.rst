@@ -121,9 +121,10 @@ Plan review
      - One compare-exchange level is about 1.4 ns at the slow corner, so two
        or three per stage fail timing.
      - major
-     - One level per cycle, first as 15 pipeline stages, since the closure
-       changes on one bank (row K7), and a stated latency within the Tco
-       minimum.
+     - One level per cycle, first as 15 pipeline stages, then on one bank
+       (row K7). Since row K12 two levels a stage: a level of the fixed
+       network is about 0.5 ns at WC in synthesis, against 1.02 ns for a
+       level of the bank with its partner select.
      - ``compress/tco_min``, ``compress/sort_queue``, ``make synth``
    * - R14
      - Six cores for 32 cycles of 100 us are too slow for CI in one job.
@@ -335,7 +336,8 @@ the specification alone, which gave the other rows.
      - minor
      - One level a cycle on one bank with a two-entry queue, ready to the
        process drain, and an early end by point count. The latency for four
-       processes closing together fits the smallest Tco.
+       processes closing together fits the smallest Tco. Replaced in K12 by
+       a network of two levels a stage.
      - ``compress/sort_queue``, ``compress/tco_min``, ``cmp_fta``,
        ``cmp_slots``, ``make synth-unit UNIT=compress``
    * - K8
@@ -345,8 +347,8 @@ the specification alone, which gave the other rows.
        frees the slot at the close (``compress/random_3``, P 26 ns).
      - major
      - A two-entry queue in front of the bank. With four processes of more
-       than 16 points closing within a few cycles, the last still holds its
-       slot for up to 16 cycles (listed).
+       than 16 points closing within a few cycles, the last still held its
+       slot for up to 16 cycles (fixed in K12).
      - ``compress/random_3``, ``compress/sort_queue``
    * - K9
      - A preset of the free-running timer left the egress look-ahead copy of
@@ -360,8 +362,8 @@ the specification alone, which gave the other rows.
        64 ns past the release lag, so the last points miss the close and
        open a second process with the same key.
      - minor
-     - Not fixed in this release (listed). Older than the sorter change.
-     - not covered (listed)
+     - Fixed in K13.
+     - ``compress/perm_burst``
    * - K11
      - Detailed routing of the forwarding unit (11,898 cells) grew about
        1 GB a minute past 12.9 GB. The platform's power grid joins the M1
@@ -372,6 +374,36 @@ the specification alone, which gave the other rows.
      - The rails are joined every 1.08 um (``syn/pnr_pdn.tcl``), about 6.6 MB
        per tile against 15 MB.
      - ``make pnr UNIT=forward`` (passes at 9.6 GB)
+   * - K12
+     - Four processes of 32 points close in consecutive cycles, and records
+       for four new keys follow at once. The sorter and its two-entry queue
+       take three processes, the fourth stays in its slot for 16 cycles, and
+       the last new key is dropped (NO_PROCESS) where the specification
+       frees the slot at the close. With short windows more processes can
+       wait, so no queue depth covers every P.
+     - major
+     - The sorting network is pipelined at two levels a stage and takes a
+       closed slot in every cycle. Slots that close together enter one a
+       cycle, oldest first, and at most one slot opens a cycle, so a record
+       finds a slot whenever one is idle or closing, for every P. A closed
+       slot is pending for at most three cycles. Two levels take 1,008 ps
+       at WC in synthesis.
+     - ``compress/close_burst``, ``compress/sort_queue``, ``cmp_slots``,
+       ``make synth-unit UNIT=compress``
+   * - K13
+     - f = 1, P = 200 ns, two points open a process and 30 more come 398 ns
+       later with two INs of a made-up cycle among them, 32 records that
+       fill the permanence queue. The queue releases them one a cycle from
+       654 ns on, and a record reaches compression seven cycles after the
+       queue finds it due. The ignored INs leave cycles without a record,
+       the timer closes the process at 720 ns, and the last six points open
+       a second process with the same key.
+     - major
+     - The close margin is 96 ns instead of 64 ns. It covers the release of
+       a full permanence queue and the seven cycles to compression, 39
+       cycles at a PERIOD of up to 2.4 ns. An assertion in ``fl_compress``
+       reports a record that comes after a probe past its window end.
+     - ``compress/perm_burst``
 
 Review of the schedule catch-up
 -------------------------------

@@ -505,11 +505,12 @@ average for k = 1 to 4 and for k >= 3f and always lies between the
 ``tcp = tp1 + (f+1)P + Tco + tcc``. The compressed PCF has the process's
 type, cycle and cluster time, and the OR of its points' memberships.
 
-Closed processes are sorted one at a time, in the order they closed. When
-four processes of 32 points close in the same cycle, the last compressed PCF
-is handed to dispatch 72 cycles (170 ns) after the timer first reaches the
-end of its last window plus 320 ns (the release lag and the close margin).
-Tco must be at least 512 ns, which covers this and the dispatch path.
+Closed processes are sorted one a cycle, in the order they closed. When four
+processes close in the same cycle, the last compressed PCF is handed to
+dispatch 20 cycles (47 ns) after the timer first reaches the end of its last
+window plus 352 ns (the release lag and a close margin that covers the
+release of a full permanence queue). Tco must be at least 512 ns, which
+covers this and the dispatch path.
 
 Scheduled points and acceptance
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

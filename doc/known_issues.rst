@@ -194,29 +194,6 @@ Weaknesses
        (about 320 ns) leave the correction point of one skipped cycle
        unevaluated. ``protocol/marker_backlog`` shows two such steps with
        every correction point evaluated.
-   * - compression slot release under bursts
-     - A closed process leaves its slot when the sorter or its two-entry
-       queue takes it. When four processes of more than 16 points close
-       within a few cycles, the last keeps its slot for up to 16 cycles after
-       the close, and longer if the sorter was already busy. A record that
-       needs a new process in that time is dropped (NO_PROCESS), although the
-       specification frees the slot at the close. No unit or cluster test
-       reaches this case, and the unit random tests with P down to 20 ns
-       over 27 seeds all pass. A third queue entry would remove it at about
-       1,200 more flop bits.
-   * - compression latency with short windows
-     - The 72-cycle figure for four processes closing together assumes no
-       more than three processes wait ahead of any one at the sorter, which
-       holds while every process lives longer than 64 cycles (P of at least
-       220 ns). With shorter windows it is not proved. The unit random tests
-       with P from 20 to 60 ns saw at most 22 cycles.
-   * - close margin against a release burst
-     - The permanence queue releases one record a cycle, and a window's
-       close waits 64 ns past the release lag. With f = 1, P = 200 ns and 30
-       points 398 ns after the first two, the last points are released after
-       the close and open a second process with the same key. A close
-       that waits until no record with an earlier permanence point is queued
-       would fix it. No test sends such a burst.
    * - CS grid in ``top/pcf_queue_full``
      - The test measures the CS period from its last two frames with a
        tolerance of 3 ns, which holds only because its CS_PERIOD of

@@ -252,8 +252,18 @@ Ingress sends a record for every PCF that passed its checks, whatever the
 role. The protocol engine computes permanence points, releases records in
 order and hands INs and CAs from SM-kind VLs to ``fl_compress`` when the role
 is CM. Compressed PCFs come back as pulses before their compression point: with
-Tco at its 512 ns minimum, at least 9 cycles before the cycle in which the
+Tco at its 512 ns minimum, at least 47 cycles before the cycle in which the
 timer reaches it. All dispatch is done by ``fl_protocol``.
+
+A window end W of a compression process is decided by the first record with
+tp at or past W, or by the timer probe of a cycle without a record once the
+timer reaches W + 352 ns. The 96 ns past the release lag cover a full
+permanence queue: every record with tp below W is due at W + 256 ns, the
+queue releases its 32 records one a cycle, and a released record reaches
+``fl_compress`` seven cycles after the queue found it due. That is 39 cycles,
+93.6 ns at the largest PERIOD of 2.4 ns, so no point of a window comes after
+its close. ``fl_compress`` asserts that no record reaches it after a probe
+352 ns past its tp.
 
 An SM in COLD_START keeps its CS frames on a grid that starts at the dispatch
 point of its entry CS and steps by CS_PERIOD. The CS timer holds the due time
@@ -285,63 +295,39 @@ A process must never collect more than ``NUM_PTS`` points, so a netlist with
 Compression sorter
 ------------------
 
-``fl_cmp_sorter`` applies the 15 levels of the 32-point odd-even merge
-network to one bank of 32 offsets, one level a cycle. In each level an entry
-compares itself with its partner at distance 1, 2, 4, 8 or 16 and takes the
-partner's value when the pair is out of order. The level is a one-hot
-register, so every select is ready at the start of the cycle. A level is
-about 1.4 ns at the slow corner once wired (1.02 ns in synthesis before
-placement), so two levels in one cycle would not fit.
+``fl_cmp_sorter`` is the 15-level odd-even merge network over 32 offsets,
+pipelined at two levels a stage. An input register and eight stages give 9
+cycles from a close to the sorted points, and a new process can enter every
+cycle. Empty entries are all ones, so they sort last and an idle network
+holds still. Two levels, each a compare and a select, take 1,008 ps at the
+slow corner in synthesis, which leaves room for the wiring.
 
-The points of a process sit in the lowest entries and the rest are all ones.
-After the levels that merge blocks of 2^m entries, the lowest block holds
-every point in order and nothing above it can move, so the sort ends there.
-The result is the same array as after all 15 levels.
-
-=========  ======  ====================================
-points     levels  cycles from load to output
-=========  ======  ====================================
-1          0       1
-2          1       2
-3 to 4     3       4
-5 to 8     6       7
-9 to 16    10      11
-17 to 32   15      16
-=========  ======  ====================================
-
-The bank takes the next sort in the cycle its output goes to the FTA. Sorts
-that arrive while it is busy wait in a queue of two entries, and
-``fl_compress`` sees a ready that is low only when the queue is full. A
-closed process then stays pending in its slot. Pending slots drain oldest
-first, and slots that close in the same cycle drain in slot order. The
-sorter holds 3,680 flop bits (bank, two queue entries, tags and control),
-against 19,504 for the pipelined network it replaces.
+A closing slot enters the sorter in its close cycle when no slot is
+pending. Slots that close together stay pending and enter one a cycle,
+oldest first and in slot order within a cycle, so a slot is pending for at
+most three cycles. At most one slot opens a cycle, so a record that needs a
+process finds a slot whenever one is idle or closing, for every P and any
+record rate. ``cmp_slots`` proves both bounds.
 
 The compression point must still be reached after the pulse when four
-processes of 32 points close in the same cycle. We count from cycle 0, the
-first cycle in which the timer is at least the window end W plus 320 ns.
+processes close in the same cycle. We count from cycle 0, the first cycle in
+which the timer is at least the window end W plus 352 ns.
 
 ===================================================  ======  ==========
 step                                                 cycles  last pulse
 ===================================================  ======  ==========
 close decision on the timer probe                    3       3
-three sorts ahead of the last process                48      51
-its own sort                                         16      67
-FTA                                                  5       72
+three slots ahead of the last process                3       6
+its own sort                                         9       15
+FTA                                                  5       20
 ===================================================  ======  ==========
 
-In cycle 0 the timer is below W + 320 ns + 2.353 ns, and tcp is at least
-W + Tco, so with Tco at 512 ns the timer reaches tcp no earlier than cycle 81.
+In cycle 0 the timer is below W + 352 ns + 2.353 ns, and tcp is at least
+W + Tco, so with Tco at 512 ns the timer reaches tcp no earlier than cycle 67.
 The ordered set in ``fl_protocol`` releases an entry four cycles after the
 timer reaches its key, and an entry inserted up to that cycle is released at
-the same time. A pulse in cycle 81 or earlier therefore leaves at its
-compression point, and the last one comes 9 cycles early.
-
-The count holds while no more than three processes are ahead of any one at
-the sorter. A fourth can only be there when a process opens and closes in a
-slot within the 64 cycles that four sorts take. Every process lives at least
-P minus the 64 ns close margin, so an observation window of 220 ns or more
-keeps the count valid.
+the same time. A pulse in cycle 67 or earlier therefore leaves at its
+compression point, and the last one comes 47 cycles early.
 
 Clock commands
 --------------

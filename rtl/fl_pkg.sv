@@ -62,8 +62,11 @@ package fl_pkg;
 
   // Permanence records are released this long after their permanence point
   localparam int PERM_LAG_NS = 256;
-  // Compression windows are closed this long after the release of their end
-  localparam int CLOSE_MARGIN_NS = 64;
+  // Compression windows are closed this long after the release of their end. The
+  // margin covers a full permanence queue released one record a cycle and the
+  // seven cycles from the due compare to the compression engine, 39 cycles at a
+  // PERIOD of up to 2.4 ns.
+  localparam int CLOSE_MARGIN_NS = 96;
   // Smallest compression overhead Tco that software may program
   localparam int TCO_MIN_NS = 512;
 

@@ -1,27 +1,23 @@
-// Odd-even merge sorting network applied one compare-exchange level a cycle to one bank.
+// Odd-even merge sorting network, pipelined with a few compare-exchange levels a stage.
 module fl_cmp_sorter #(
     // NUM must be a power of two
-    parameter  int NUM     = 32,
-    parameter  int WIDTH   = 32,
-    parameter  int TAG_W   = 1,
-    // Sorts that can wait for the bank, 1 or more
-    parameter  int QUEUE   = 2,
-    localparam int LOG_NUM = $clog2(NUM),
-    localparam int QUEUE_W = (QUEUE > 1) ? $clog2(QUEUE) : 1,
-    localparam int USED_W  = $clog2(QUEUE + 1),
-    localparam int LEVELS  = (LOG_NUM * (LOG_NUM + 1)) >> 1,
-    localparam int COUNT_W = LOG_NUM + 1
+    parameter  int NUM       = 32,
+    parameter  int WIDTH     = 32,
+    parameter  int TAG_W     = 1,
+    // Levels between two registers
+    parameter  int PER_STAGE = 2,
+    localparam int LOG_NUM   = $clog2(NUM),
+    localparam int LEVELS    = (LOG_NUM * (LOG_NUM + 1)) >> 1,
+    localparam int STAGES    = (LEVELS + PER_STAGE - 1) / PER_STAGE
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_valid,
-    output logic                          o_ready,
-    input  logic [    NUM-1:0][WIDTH-1:0] i_data,
-    input  logic [COUNT_W-1:0]            i_count,  // points first, all ones after
-    input  logic [  TAG_W-1:0]            i_tag,
-    output logic                          o_valid,
-    output logic [    NUM-1:0][WIDTH-1:0] o_data,
-    output logic [  TAG_W-1:0]            o_tag
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_valid,
+    input  logic [  NUM-1:0][WIDTH-1:0] i_data,   // points first, all ones after
+    input  logic [TAG_W-1:0]            i_tag,
+    output logic                        o_valid,
+    output logic [  NUM-1:0][WIDTH-1:0] o_data,
+    output logic [TAG_W-1:0]            o_tag
 );
 
   // NETWORK SHAPE
@@ -70,175 +66,77 @@ module fl_cmp_sorter #(
         ((elem & ~(2 * span - 1)) == ((elem + gap) & ~(2 * span - 1)));
   endfunction
 
-  // Levels in which elem meets elem + 2^s, or elem - 2^s when downward is set
-  function automatic logic [LOG_NUM-1:0][LEVELS-1:0] meet_levels(int elem, bit downward);
-    logic [LOG_NUM-1:0][LEVELS-1:0] mask;
-    mask = '0;
-    for (int s = 0; s < LOG_NUM; s++) begin
-      for (int lv = 0; lv < LEVELS; lv++) begin
-        if (level_dist(lv) == (1 << s)) begin
-          if (downward) begin
-            mask[s][lv] = (elem >= (1 << s)) && is_low(level_span(lv), 1 << s, elem - (1 << s));
-          end else begin
-            mask[s][lv] = is_low(level_span(lv), 1 << s, elem);
-          end
-        end
+  // Lower ends of every level, and log2 of its distance
+  function automatic logic [LEVELS-1:0][NUM-1:0] level_lows();
+    logic [LEVELS-1:0][NUM-1:0] mask;
+    for (int lv = 0; lv < LEVELS; lv++) begin
+      for (int elem = 0; elem < NUM; elem++) begin
+        mask[lv][elem] = is_low(level_span(lv), level_dist(lv), elem);
       end
     end
     return mask;
   endfunction
 
-  // QUEUE
-  // Sorts that arrive while the bank is busy wait here in arrival order, so
-  // that a closing process leaves its slot at once in most cases.
-  logic                                       take;
-  logic                                       bank_free;
-  logic                                       load;
-  logic                                       from_queue;
-  logic                                       run_r;  // a level is applied in this cycle
-  logic [  QUEUE-1:0][    NUM-1:0][WIDTH-1:0] queue_data_r;
-  logic [  QUEUE-1:0][COUNT_W-1:0]            queue_count_r;
-  logic [  QUEUE-1:0][  TAG_W-1:0]            queue_tag_r;
-  logic [QUEUE_W-1:0]                         head_r;
-  logic [QUEUE_W-1:0]                         tail_r;
-  logic [ USED_W-1:0]                         used_r;
-  logic                                       push;
+  function automatic logic [LEVELS-1:0][LOG_NUM-1:0] level_shifts();
+    logic [LEVELS-1:0][LOG_NUM-1:0] shift;
+    for (int lv = 0; lv < LEVELS; lv++) begin
+      shift[lv] = LOG_NUM'($clog2(level_dist(lv)));
+    end
+    return shift;
+  endfunction
 
-  assign bank_free  = !run_r;
-  assign o_ready    = (used_r != USED_W'(QUEUE)) || bank_free;
-  assign take       = i_valid && o_ready;
-  assign from_queue = bank_free && (used_r != '0);
-  assign load       = from_queue || (bank_free && take);
-  assign push       = take && !(bank_free && (used_r == '0));
+  localparam logic [LEVELS-1:0][NUM-1:0] LOW = level_lows();
+  localparam logic [LEVELS-1:0][LOG_NUM-1:0] SHIFT = level_shifts();
+
+  // STAGES
+  // Stage 0 registers the feed, so the slot select in front of it and the
+  // first levels do not share a cycle. Stage registers load every cycle
+  // without an enable, which would cost a mux per flop in this library. The
+  // idle feed is all ones, so an idle network holds still.
+  logic [STAGES:0]                       valid_r;
+  logic [STAGES:0][  NUM-1:0][WIDTH-1:0] data_r;
+  logic [STAGES:0][TAG_W-1:0]            tag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_r <= '0;
-      tail_r <= '0;
-      used_r <= '0;
+      valid_r <= '0;
     end else begin
-      if (from_queue) begin
-        head_r <= (head_r == QUEUE_W'(QUEUE - 1)) ? '0 : head_r + 1'b1;
-      end
-      if (push) begin
-        tail_r <= (tail_r == QUEUE_W'(QUEUE - 1)) ? '0 : tail_r + 1'b1;
-      end
-      used_r <= used_r + USED_W'(push) - USED_W'(from_queue);
+      valid_r <= {valid_r[STAGES-1:0], i_valid};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int q = 0; q < QUEUE; q++) begin
-      if (push && tail_r == QUEUE_W'(q)) begin
-        queue_data_r[q]  <= i_data;
-        queue_count_r[q] <= i_count;
-        queue_tag_r[q]   <= i_tag;
-      end
-    end
+    data_r[0] <= i_data;
+    tag_r[0]  <= i_tag;
   end
 
-  // EARLY END
-  // Points sit in the lowest entries and the rest hold all ones. With k
-  // points in the lowest 2^m entries, the first m(m+1)/2 levels sort that
-  // block and leave the rest as it was, so the array is already in order and
-  // no later level can change it. The sort ends there, with the same result.
-  logic [COUNT_W-1:0] load_count;
-  logic [LOG_NUM-1:0] last_nxt;  // one-hot m - 1
-  logic               no_level;
-
-  assign load_count = from_queue ? queue_count_r[head_r] : i_count;
-
-  always_comb begin
-    last_nxt = '0;
-    no_level = (load_count <= COUNT_W'(1));
-    for (int m = 1; m <= LOG_NUM; m++) begin
-      if (load_count > COUNT_W'(1 << (m - 1))) begin
-        last_nxt = LOG_NUM'(1) << (m - 1);
-      end
-    end
-  end
-
-  // LEVEL SEQUENCE
-  logic [ LEVELS-1:0] level_r;  // one-hot
-  logic [LOG_NUM-1:0] last_r;
-  logic               final_level;
-
-  always_comb begin
-    final_level = 1'b0;
-    for (int m = 1; m <= LOG_NUM; m++) begin
-      final_level |= last_r[m-1] && level_r[((m*(m+1))>>1)-1];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      run_r   <= 1'b0;
-      o_valid <= 1'b0;
-      level_r <= '0;
-      last_r  <= '0;
-    end else begin
-      if (load) begin
-        run_r   <= !no_level;
-        o_valid <= no_level;
-        level_r <= LEVELS'(!no_level);
-        last_r  <= last_nxt;
-      end else if (run_r) begin
-        run_r   <= !final_level;
-        o_valid <= final_level;
-        level_r <= final_level ? '0 : level_r << 1;
-      end else begin
-        o_valid <= 1'b0;
-      end
-    end
-  end
-
-  // BANK
-  // An element takes its partner's value when the pair is out of order. The
-  // lower end compares itself against the partner, the upper end the partner
-  // against itself, so both ends see one outcome and a tie leaves both as
-  // they are. Nothing is evaluated while the sorter is idle.
-  logic [  NUM-1:0][WIDTH-1:0] bank_r;
-  logic [TAG_W-1:0]            tag_r;
-
-  always_ff @(posedge i_clk) begin
-    if (load) begin
-      tag_r <= from_queue ? queue_tag_r[head_r] : i_tag;
-    end
-  end
-
-  for (genvar e = 0; e < NUM; e++) begin : g_elem
-    localparam logic [LOG_NUM-1:0][LEVELS-1:0] MEET_UP = meet_levels(e, 1'b0);
-    localparam logic [LOG_NUM-1:0][LEVELS-1:0] MEET_DOWN = meet_levels(e, 1'b1);
+  // COMPARE-EXCHANGE LEVELS
+  // Pairs of one level are disjoint, so the exchanges are done in place.
+  for (genvar s = 0; s < STAGES; s++) begin : g_stage
+    localparam int FIRST = s * PER_STAGE;
+    localparam int LAST = ((s + 1) * PER_STAGE < LEVELS) ? (s + 1) * PER_STAGE : LEVELS;
 
     always_ff @(posedge i_clk) begin
-      if (load) begin
-        bank_r[e] <= from_queue ? queue_data_r[head_r][e] : i_data[e];
-      end else if (run_r) begin
-        logic [WIDTH-1:0] partner;
-        logic             lower;
-        logic             upper;
-        partner = '0;
-        lower   = 1'b0;
-        upper   = 1'b0;
-        for (int s = 0; s < LOG_NUM; s++) begin
-          if ((level_r & MEET_UP[s]) != '0) begin
-            partner |= bank_r[(e+(1<<s))%NUM];
-            lower = 1'b1;
+      logic [  NUM-1:0][WIDTH-1:0] work;
+      logic [WIDTH-1:0]            low;
+      work = data_r[s];
+      for (int lv = FIRST; lv < LAST; lv++) begin
+        for (int e = 0; e < NUM; e++) begin
+          if (LOW[lv][e] && work[e] > work[(e+(1<<SHIFT[lv]))%NUM]) begin
+            low                          = work[(e+(1<<SHIFT[lv]))%NUM];
+            work[(e+(1<<SHIFT[lv]))%NUM] = work[e];
+            work[e]                      = low;
           end
-          if ((level_r & MEET_DOWN[s]) != '0) begin
-            partner |= bank_r[(e+NUM-(1<<s))%NUM];
-            upper = 1'b1;
-          end
-        end
-        if ((lower && bank_r[e] > partner) || (upper && !(bank_r[e] > partner))) begin
-          bank_r[e] <= partner;
         end
       end
+      data_r[s+1] <= work;
+      tag_r[s+1]  <= tag_r[s];
     end
   end
 
-  assign o_data = bank_r;
-  assign o_tag  = tag_r;
+  assign o_valid = valid_r[STAGES];
+  assign o_data  = data_r[STAGES];
+  assign o_tag   = tag_r[STAGES];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -252,9 +150,9 @@ module fl_cmp_sorter #(
   endfunction
 
   // Points first, empty entries after them
-  function automatic logic feed_ok(logic [NUM-1:0][WIDTH-1:0] data, logic [COUNT_W-1:0] count);
-    for (int e = 0; e < NUM; e++) begin
-      if ((data[e] != '1) != (e < int'(count))) begin
+  function automatic logic feed_ok(logic [NUM-1:0][WIDTH-1:0] data);
+    for (int e = 1; e < NUM; e++) begin
+      if (data[e-1] == '1 && data[e] != '1) begin
         return 1'b0;
       end
     end
@@ -275,14 +173,12 @@ module fl_cmp_sorter #(
     logic [WIDTH+LOG_NUM-1:0] total;
   } shadow_t;
 
-  // Every check but the handshake looks at the previous cycle, so that an idle
-  // sorter costs the simulation nothing.
+  // Every check looks at the previous cycle, so that an idle sorter costs the
+  // simulation nothing.
   shadow_t shadow_q    [$];
   logic    lost_r;
   logic    feed_bad_r;
   int      order_bad_r;
-  logic    load_busy;
-  logic    queue_over;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -307,22 +203,17 @@ module fl_cmp_sorter #(
           void'(shadow_q.pop_front());
         end
       end
-      if (take) begin
-        feed_bad_r <= !feed_ok(i_data, i_count);
+      if (i_valid) begin
+        feed_bad_r <= !feed_ok(i_data);
         shadow_q.push_back('{points: points(i_data), total: total(i_data)});
       end
     end
   end
 
-  assign load_busy  = i_valid && !o_ready;
-  assign queue_over = used_r > USED_W'(QUEUE);
-
   a_sorter :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(load_busy || queue_over || feed_bad_r || lost_r || (order_bad_r >= 0)))
+    !(feed_bad_r || lost_r || (order_bad_r >= 0)))
   else begin
-    if ($sampled(load_busy)) $error("fl_cmp_sorter: input while not ready");
-    if ($sampled(queue_over)) $error("fl_cmp_sorter: queue over %0d", QUEUE);
     if ($sampled(feed_bad_r)) $error("fl_cmp_sorter: feed not points first, then all ones");
     if ($sampled(lost_r)) $error("fl_cmp_sorter: points changed on the way through");
     if ($sampled(order_bad_r) >= 0) begin

@@ -22,13 +22,12 @@ module fl_compress
     output fl_drop_ev_t                o_drop
 );
 
-  // Latency: o_cmp_valid is high 21 cycles after the cycle of a close decision
-  // when the sorter is free, or 16 with 16 points or fewer. Four processes of
-  // 32 points that close together queue for the sorter, and the last pulse
-  // comes 69 cycles after the close. A timer close is decided 3 cycles after
-  // i_free_time first reaches the window end + PERM_LAG_NS + CLOSE_MARGIN_NS,
-  // so the pulse follows that cycle by at most 72 cycles, against the 81 that
-  // TCO_MIN_NS leaves before tcp.
+  // Latency: o_cmp_valid is high 14 cycles after the cycle of a close decision.
+  // The sorter takes one closed slot a cycle, so of four processes that close
+  // together the last pulse comes 17 cycles after the close. A timer close is
+  // decided 3 cycles after i_free_time first reaches the window end +
+  // PERM_LAG_NS + CLOSE_MARGIN_NS, so the pulse follows that cycle by at most
+  // 20 cycles, against the 67 that TCO_MIN_NS leaves before tcp.
 
   localparam int PT_IDX_W = $clog2(NUM_PTS);
   localparam int OFS_W = 32;  // point offset from tp1, 2^-8 ns
@@ -220,8 +219,10 @@ module fl_compress
   end
 
   // STAGE 3: DECISION
-  // Window ends are decided before the element is placed. A closed slot is
-  // free in the same cycle if it is the one that enters the sorter.
+  // Window ends are decided before the element is placed. A closed slot that
+  // does not enter the sorter at once stays pending for up to three cycles.
+  // The sorter takes a slot in each of them and at most one slot opens a
+  // cycle, so a record finds a slot whenever one is idle or closing.
   logic [NUM_PROC-1:0][NUM_WIN-1:0] ge;
   logic [NUM_PROC-1:0][  OFS_W-1:0] ofs;
   logic [NUM_PROC-1:0]              advance;
@@ -233,7 +234,6 @@ module fl_compress
   logic [NUM_PROC-1:0]              drain_sel;
   logic [NUM_PROC-1:0]              oldest;
   logic [NUM_PROC-1:0]              enter;
-  logic                             sort_ready;
   logic [NUM_PROC-1:0]              avail;
   logic [NUM_PROC-1:0]              open_sel;
   logic                             need_open;
@@ -261,11 +261,7 @@ module fl_compress
     for (int j = 0; j < NUM_PROC; j++) begin
       oldest[j] = pend_r[j] && ((ahead_r[j] & pend_r) == '0);
     end
-    if (!sort_ready) begin
-      drain_sel = '0;
-    end else begin
-      drain_sel = (pend_r != '0) ? lowest(oldest) : lowest(close);
-    end
+    drain_sel = (pend_r != '0) ? lowest(oldest) : lowest(close);
     enter     = close & ~drain_sel;
     avail     = (~live_r & ~pend_r) | drain_sel;
     need_open = e2_rec_r && (match == '0);
@@ -360,7 +356,6 @@ module fl_compress
   // its tcp field until the FTA stage adds the span and tcc.
   logic                                 sort_valid;
   logic        [NUM_PTS-1:0][OFS_W-1:0] sort_data;
-  logic        [ PT_IDX_W:0]            sort_count;
   fl_cmp_pcf_t                          sort_tag;
   logic                                 sorted_valid;
   logic        [NUM_PTS-1:0][OFS_W-1:0] sorted_data;
@@ -369,15 +364,13 @@ module fl_compress
   assign sort_valid = (drain_sel != '0);
 
   always_comb begin
-    sort_data  = '1;
-    sort_count = '0;
-    sort_tag   = '0;
+    sort_data = '1;
+    sort_tag  = '0;
     for (int j = 0; j < NUM_PROC; j++) begin
       if (drain_sel[j]) begin
         for (int i = 0; i < NUM_PTS; i++) begin
           sort_data[i] = pt_valid_r[j][i] ? pts_r[j][i] : '1;
         end
-        sort_count            = (PT_IDX_W + 1)'(cnt_r[j]);
         sort_tag.pcf_type     = key_r[j][KEY_W-1-:4];
         sort_tag.cycle        = key_r[j][64+:CYCLE_W];
         sort_tag.cluster_time = key_r[j][63:0];
@@ -396,9 +389,7 @@ module fl_compress
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(sort_valid),
-      .o_ready(sort_ready),
       .i_data (sort_data),
-      .i_count(sort_count),
       .i_tag  (sort_tag),
       .o_valid(sorted_valid),
       .o_data (sorted_data),
@@ -458,6 +449,7 @@ module fl_compress
   logic                              both_states;
   logic                              too_many;
   logic                              two_drains;
+  logic                              refused;
   logic                              count_out;
   logic [NUM_PROC-1:0]               open_busy;
   logic [NUM_PROC-1:0]               join_full;
@@ -468,6 +460,7 @@ module fl_compress
   assign both_states = (live_r & pend_r) != '0;
   assign too_many = $countones(live_r) + $countones(pend_r) > NUM_PROC;
   assign two_drains = !$onehot0(drain_sel);
+  assign refused = need_open && (bit_busy == '0) && ((~live_r | close) != '0) && (open_sel == '0);
   assign count_out = o_cmp_valid && (o_cmp.count != MEMB_CNT_W'($countones(o_cmp.membership)));
 
   always_comb begin
@@ -500,6 +493,24 @@ module fl_compress
   logic tp_back;
 
   assign tp_back = e0_rec_r && last_tp_valid && (e0_r.tp < last_tp);
+
+  // No record comes after a probe that may have closed a window ending above its tp
+  fl_time_t last_probe;
+  logic     probe_seen;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      probe_seen <= 1'b0;
+    end else if (!e0_rec_r) begin
+      probe_seen <= 1'b1;
+      last_probe <= e0_r.tp;
+    end
+  end
+
+  logic rec_late;
+
+  assign rec_late = e0_rec_r && probe_seen
+      && (e0_r.tp + (fl_time_t'(CLOSE_LAG) << FRAC_W) < last_probe);
 
   // FTA bound, checked against the unsorted points of each process
   typedef struct packed {
@@ -564,13 +575,14 @@ module fl_compress
 
   a_compress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(both_states || too_many || two_drains || count_out || (open_busy != '0) ||
+    !(both_states || too_many || two_drains || refused || count_out || (open_busy != '0) ||
       (join_full != '0) || (count_wrong != '0) || (opener_same != '0) || (key_same != '0) ||
-      tp_back || bound_missed))
+      tp_back || rec_late || bound_missed))
   else begin
     if ($sampled(both_states)) $error("fl_compress: slot both live and pending");
     if ($sampled(too_many)) $error("fl_compress: more than %0d processes", NUM_PROC);
     if ($sampled(two_drains)) $error("fl_compress: two slots enter the sorter");
+    if ($sampled(refused)) $error("fl_compress: record refused while a slot is free");
     if ($sampled(count_out)) $error("fl_compress: count differs from membership");
     if ($sampled(open_busy) != '0) begin
       $error("fl_compress: slot %0d opened while busy", lowest_index($sampled(open_busy)));
@@ -591,6 +603,7 @@ module fl_compress
              pair_high($sampled(key_same)));
     end
     if ($sampled(tp_back)) $error("fl_compress: record out of permanence order");
+    if ($sampled(rec_late)) $error("fl_compress: record later than the close margin");
     if ($sampled(bound_missed)) begin
       $error("fl_compress: compressed correction outside the (f+1)-th points");
     end

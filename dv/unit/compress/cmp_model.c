@@ -13,7 +13,7 @@ typedef unsigned __int128 u128;
 #define NUM_PROC 4
 #define MAX_PTS 32
 #define PERM_LAG_NS 256
-#define CLOSE_MARGIN_NS 64
+#define CLOSE_MARGIN_NS 96
 #define TYPE_IN 0x2
 #define TYPE_CA 0x8
 

@@ -50,6 +50,8 @@ module tb_compress;
 
   localparam longint unsigned STEP = 64'd154206;  // 2.353 ns in 2^-16 ns
   localparam fl_time_t LAG = fl_time_t'(PERM_LAG_NS) << FRAC_W;
+  // A record reaches the engine seven cycles after the permanence queue finds it due
+  localparam fl_time_t FEED_LAG = LAG + fl_time_t'(7) * fl_time_t'(STEP);
   localparam fl_time_t LSB = fl_time_t'(1);
   // Cycles from a close to the pulse: the close can come CLOSE_MARGIN_NS +
   // PERM_LAG_NS after a window end, and tcp can be TCO_MIN_NS after it.
@@ -221,7 +223,7 @@ module tb_compress;
       sched.delete();
     end
 
-    if (!rst_req && sched.size() != 0 && sched[0].tp + LAG < free_next) begin
+    if (!rst_req && sched.size() != 0 && sched[0].tp + FEED_LAG < free_next) begin
       rec       <= sched[0];
       rec_valid <= 1'b1;
       result = cm_record(
@@ -751,8 +753,8 @@ module tb_compress;
   endtask
 
   // SORT_QUEUE
-  // Four full processes close on the timer in one cycle and queue for the
-  // sorter. Tco is at its minimum and f = 0 with every point within 1 ns of
+  // Four full processes close on the timer in one cycle and enter the sorter
+  // one a cycle. Tco is at its minimum and f = 0 with every point within 1 ns of
   // tp1, so tcp lies as close to the close as the configuration allows.
   task automatic sort_queue_round(string what, int counts[4]);
     fl_time_t t;
@@ -798,10 +800,100 @@ module tb_compress;
     counts = '{1, 2, 3, 32};
     sort_queue_round("sort_queue small", counts);
     // The model closes on the edge before the first cycle at the window end
-    // plus 320 ns, so the 72 cycles of the specification read as 73 here.
-    if (max_lat > 73 || min_slack_ns <= 0.0) begin
+    // plus 352 ns, so the 20 cycles of the specification read as 21 here.
+    if (max_lat > 21 || min_slack_ns <= 0.0) begin
       fail_test($sformatf("sort_queue: latency %0d cycles, slack %0.1f ns", max_lat, min_slack_ns));
     end
+  endtask
+
+  // CLOSE_BURST
+  // Four processes of 32 points close in consecutive cycles, and records for
+  // new keys follow at once. Every closed slot must be free at its close, so
+  // the last new key finds the slot of the last process to close.
+  task automatic close_burst_fill(fl_time_t t, int cycle_base);
+    for (int p = 0; p < 4; p++) begin
+      add_rec(p, PCF_TYPE_IN, cycle_base + p, 64'(p), t + fl_time_t'(p) * fl_time_t'(STEP));
+    end
+    for (int p = 0; p < 4; p++) begin
+      for (int i = 1; i < NUM_SM; i++) begin
+        add_rec((p + i) % NUM_SM, PCF_TYPE_IN, cycle_base + p, 64'(p), t + ns(100) + fl_time_t'(rnd(
+                32'd300 << 16)));
+      end
+    end
+  endtask
+
+  task automatic close_burst_check(string what, int cycle_base, int new_base);
+    if (n_result[R_DROPPED] != 0 || n_drop_seen != 0) begin
+      fail_test($sformatf("%s: %0d records dropped", what, n_drop_seen));
+    end
+    expect_total(what, 8);
+    for (int p = 0; p < 4; p++) begin
+      expect_out(what, PCF_TYPE_IN, cycle_base + p, 32'hffff_ffff, 32);
+      expect_out(what, PCF_TYPE_IN, new_base + p, 32'h100 << p, 1);
+    end
+  endtask
+
+  task automatic test_close_burst();
+    fl_time_t t;
+    fl_time_t w;
+    set_sync(0, 1000, 2000, 128);
+
+    // The new records close the four processes themselves, one a cycle
+    outs.delete();
+    t = free_time + ns(1000);
+    w = t + ns(1000);
+    close_burst_fill(t, 70);
+    for (int q = 0; q < 4; q++) begin
+      add_rec(8 + q, PCF_TYPE_IN, 80 + q, 64'(q), w + fl_time_t'(q) * fl_time_t'(STEP) + LSB);
+    end
+    settle();
+    close_burst_check("close_burst records", 70, 80);
+
+    // The four close on the timer in consecutive cycles, and the new records
+    // come in the cycle right after the last close
+    outs.delete();
+    t = free_time + ns(1000);
+    w = t + ns(1000) + fl_time_t'(3) * fl_time_t'(STEP);
+    close_burst_fill(t, 90);
+    for (int q = 0; q < 4; q++) begin
+      add_rec(8 + q, PCF_TYPE_IN, 100 + q, 64'(q), w + ns(1));
+    end
+    settle();
+    close_burst_check("close_burst timer", 90, 100);
+  endtask
+
+  // PERM_BURST
+  // f = 1, P = 200 ns. Two points open the process and 30 more come 398 ns
+  // later, inside window 2, with two INs of a made-up cycle among them. The
+  // 32 records fill the permanence queue, which releases them one a cycle
+  // from 654 ns on, and the two that compression ignores leave cycles without
+  // a point near the end. Every point with a permanence point in the windows
+  // joins the one process.
+  task automatic test_perm_burst();
+    fl_time_t t;
+    set_sync(1, 200, 1000, 64);
+    synced_next = 1'b1;
+    cycle_next  = 8'd30;
+
+    outs.delete();
+    t = free_time + ns(1000);
+    add_rec(0, PCF_TYPE_IN, 30, 64'd300, t);
+    add_rec(1, PCF_TYPE_IN, 30, 64'd300, t + ns(3));
+    for (int i = 2; i < 26; i++) begin
+      add_rec(i, PCF_TYPE_IN, 30, 64'd300, t + ns(398));
+    end
+    for (int i = 0; i < 2; i++) begin
+      add_rec(i, PCF_TYPE_IN, 40, 64'd300, t + ns(398));
+    end
+    for (int i = 26; i < 32; i++) begin
+      add_rec(i, PCF_TYPE_IN, 30, 64'd300, t + ns(398));
+    end
+    settle();
+    if (n_result[R_IGNORED] != 2 || n_drop_seen != 0) begin
+      fail_test($sformatf("perm_burst: %0d ignored, %0d drops", n_result[R_IGNORED], n_drop_seen));
+    end
+    expect_total("perm_burst", 1);
+    expect_out("perm_burst", PCF_TYPE_IN, 30, 32'hffff_ffff, 32);
   endtask
 
   // RANDOM
@@ -1036,6 +1128,8 @@ module tb_compress;
       "duplicates": test_duplicates();
       "tco_min": test_tco_min();
       "sort_queue": test_sort_queue();
+      "close_burst": test_close_burst();
+      "perm_burst": test_perm_burst();
       "reset_mid": test_reset_mid();
       default: begin
         if (test.substr(0, 5) == "random") begin

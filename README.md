@@ -130,7 +130,7 @@ target that produced it. Targets that have not been met or measured are in
 | suite | tests | result |
 |---|---|---|
 | unit: buffer manager | 10 | all pass |
-| unit: compression engine | 13 | all pass |
+| unit: compression engine | 15 | all pass |
 | unit: protocol state machine | 25 | all pass |
 | top level | 63 | all pass |
 | cluster (six cores) | 17 | all pass |
