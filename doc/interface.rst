@@ -243,7 +243,9 @@ RC policing
 
 Each policer runs the generic cell-rate algorithm on arrival times in whole
 ns of the free-running timer, with INCR (minimum interframe interval) and
-LIMIT (jitter) from the active bank of the policer table. The theoretical
+LIMIT (jitter) from the active bank of the policer table. INCR and LIMIT
+come from the bank active when the frame's last beat has been received, as
+for the receive window. The theoretical
 arrival time TAT is 64 bits wide, so it never wraps in service, and is zero
 after reset. A frame arriving at ``t`` conforms when ``TAT <= t + LIMIT``.
 It then sets ``TAT = max(TAT, t) + INCR``. A frame that does not conform is

@@ -85,10 +85,17 @@ entry. A miss carries ``DROP_UNKNOWN_VL`` (entry invalid or tag mismatch) or
 ``DROP_WRONG_PORT`` (entry's ingress port differs from the requester).
 
 The check request is sent at the end of a TT or RC frame that is still alive.
-For TT it checks ``synced`` (``DROP_TT_UNSYNC``) and the active bank's slot
-window ``open <= arr_ctime.ns <= close`` (``DROP_TT_WINDOW``). For RC it runs
-the GCRA policer (``DROP_RC_CONTRACT``). A frame dropped for any other reason
+For TT it checks ``synced`` (``DROP_TT_UNSYNC``) and the slot window
+``open <= arr_ctime.ns <= close`` (``DROP_TT_WINDOW``). For RC it runs the
+GCRA policer (``DROP_RC_CONTRACT``). A frame dropped for any other reason
 sends no check and does not advance its policer.
+
+The request carries ``bank``, the table bank active at the frame's last-beat
+handshake. The staging FIFO stores it with every beat and the parser takes it
+from the last beat into the frame summary. The check reads the slot window and
+the policer's INCR and LIMIT from this bank rather than the one active at the
+grant, because a frame can wait in the FIFOs, for the arbiter and behind a
+table access until after a swap.
 
 Ingress to buffer
 -----------------

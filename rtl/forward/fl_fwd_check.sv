@@ -7,7 +7,6 @@ module fl_fwd_check
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
-    input  logic i_bank,
     input  logic i_synced,
     input  logic i_hold,
     input  logic i_hold_tt,
@@ -100,7 +99,7 @@ module fl_fwd_check
       s1_port_r     <= grant_idx;
       s1_cls_r      <= i_chk[grant_idx].cls;
       s1_synced_r   <= i_synced;
-      s1_bank_r     <= i_bank;
+      s1_bank_r     <= i_chk[grant_idx].bank;
       s1_slot_r     <= i_chk[grant_idx].slot;
       s1_policer_r  <= i_chk[grant_idx].policer;
       s1_cycle_ns_r <= i_chk[grant_idx].arr_ctime[CTIME_W-1:FRAC_W];

@@ -14,6 +14,7 @@ package fl_ing_defs_pkg;
     logic [KEEP_W-1:0] keep;
     logic              last;
     logic              user;
+    logic              bank;  // table bank at the handshake, used from the last beat
   } fl_ing_beat_t;
 
   typedef struct packed {
@@ -50,6 +51,7 @@ package fl_ing_defs_pkg;
     fl_ing_stamp_t      stamp;
     logic [VL_ID_W-1:0] vl_id;
     logic               lookup;
+    logic               bank;            // table bank at the last beat
     logic               mac_error;
     logic               runt;
     logic               oversize;

@@ -8,6 +8,7 @@ module fl_ing_stage
     input logic      i_init_done,
     input fl_time_t  i_free_time,
     input fl_ctime_t i_ctime,
+    input logic      i_bank,
 
     // AXI4-STREAM SLAVE
     input  logic              i_rx_tvalid,
@@ -57,6 +58,7 @@ module fl_ing_stage
   assign beat_in.keep = i_rx_tkeep;
   assign beat_in.last = i_rx_tlast;
   assign beat_in.user = i_rx_tuser;
+  assign beat_in.bank = i_bank;
   assign stamp_in.free = i_free_time;
   assign stamp_in.ctime = i_ctime;
 

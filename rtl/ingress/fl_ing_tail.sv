@@ -185,6 +185,7 @@ module fl_ing_tail
       chk_r.policer   <= i_store.vl.policer;
       chk_r.arr_ctime <= i_frame.stamp.ctime;
       chk_r.arr_free  <= i_frame.stamp.free;
+      chk_r.bank      <= i_frame.bank;
     end
   end
 

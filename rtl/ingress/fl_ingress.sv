@@ -11,6 +11,7 @@ module fl_ingress
     input logic      i_init_done,
     input fl_time_t  i_free_time,
     input fl_ctime_t i_ctime,
+    input logic      i_bank,
 
     // AXI4-STREAM SLAVE
     input  logic              i_rx_tvalid,
@@ -76,6 +77,7 @@ module fl_ingress
       .i_init_done (i_init_done),
       .i_free_time (i_free_time),
       .i_ctime     (i_ctime),
+      .i_bank      (i_bank),
       .i_rx_tvalid (i_rx_tvalid),
       .o_rx_tready (o_rx_tready),
       .i_rx_tdata  (i_rx_tdata),
