@@ -201,7 +201,7 @@ code  reason          condition
 16    PCF_TC          TC above its limit (below)
 10    QUOTA           a cell could not be allocated because of a quota
 11    BUFFER_FULL     a cell could not be allocated because none was free
-8     TT_UNSYNC       class TT and the clock is not synchronized
+8     TT_UNSYNC       class TT and the clock was not synchronized at its last beat
 7     TT_WINDOW       class TT and the arrival is outside the slot's window
 9     RC_CONTRACT     class RC and the frame is over its policer's contract
 12    TT_OVERRUN      at egress, the TT slot already holds a frame

@@ -90,12 +90,13 @@ For TT it checks ``synced`` (``DROP_TT_UNSYNC``) and the slot window
 GCRA policer (``DROP_RC_CONTRACT``). A frame dropped for any other reason
 sends no check and does not advance its policer.
 
-The request carries ``bank``, the table bank active at the frame's last-beat
-handshake. The staging FIFO stores it with every beat and the parser takes it
-from the last beat into the frame summary. The check reads the slot window and
-the policer's INCR and LIMIT from this bank rather than the one active at the
-grant, because a frame can wait in the FIFOs, for the arbiter and behind a
-table access until after a swap.
+The request carries ``bank`` and ``synced``, the table bank and the
+synchronization state at the frame's last-beat handshake. The staging FIFO
+stores both with every beat and the parser takes them from the last beat into
+the frame summary. The check reads the slot window and the policer's INCR and
+LIMIT from this bank, and judges ``DROP_TT_UNSYNC`` from this state, rather
+than from those at the grant, because a frame can wait in the FIFOs, for the
+arbiter and behind a table access until after a swap.
 
 Ingress to buffer
 -----------------

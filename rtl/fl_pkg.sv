@@ -266,6 +266,7 @@ package fl_pkg;
     fl_ctime_t            arr_ctime;  // first-beat stamp on the synchronized cycle time
     fl_time_t             arr_free;  // first-beat stamp on the free-running timer
     logic                 bank;  // table bank at the last beat
+    logic                 synced;  // clock synchronized at the last beat
   } fl_chk_req_t;
 
   typedef struct packed {

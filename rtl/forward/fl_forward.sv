@@ -8,7 +8,6 @@ module fl_forward
     // The configuration bundle goes to every unit and this one needs none of it.
     input fl_cfg_t  i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic     i_synced,
     /* verilator lint_off UNUSEDSIGNAL */
     // Checks carry their own arrival stamps, so the running timer is not needed.
     input fl_time_t i_free_time,
@@ -157,7 +156,6 @@ module fl_forward
   fl_fwd_check u_check (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_synced       (i_synced),
       .i_hold         (!i_rst_n || !init_done_r),
       .i_hold_tt      (tbl_prio && tbl_is_slot),
       .i_hold_rc      (tbl_prio && tbl_is_pol),

@@ -7,7 +7,6 @@ module fl_fwd_check
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
-    input  logic i_synced,
     input  logic i_hold,
     input  logic i_hold_tt,
     input  logic i_hold_rc,
@@ -98,7 +97,7 @@ module fl_fwd_check
     if (grant_valid) begin
       s1_port_r     <= grant_idx;
       s1_cls_r      <= i_chk[grant_idx].cls;
-      s1_synced_r   <= i_synced;
+      s1_synced_r   <= i_chk[grant_idx].synced;
       s1_bank_r     <= i_chk[grant_idx].bank;
       s1_slot_r     <= i_chk[grant_idx].slot;
       s1_policer_r  <= i_chk[grant_idx].policer;

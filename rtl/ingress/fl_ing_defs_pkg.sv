@@ -14,7 +14,8 @@ package fl_ing_defs_pkg;
     logic [KEEP_W-1:0] keep;
     logic              last;
     logic              user;
-    logic              bank;  // table bank at the handshake, used from the last beat
+    logic              bank;    // table bank at the handshake, used from the last beat
+    logic              synced;  // clock synchronized at the handshake
   } fl_ing_beat_t;
 
   typedef struct packed {
@@ -52,6 +53,7 @@ package fl_ing_defs_pkg;
     logic [VL_ID_W-1:0] vl_id;
     logic               lookup;
     logic               bank;            // table bank at the last beat
+    logic               synced;          // clock synchronized at the last beat
     logic               mac_error;
     logic               runt;
     logic               oversize;

@@ -337,6 +337,7 @@ module fl_ing_parse
     o_frame.vl_id = first_beat ? vl_id_in : vl_id_r;
     o_frame.lookup = !first_beat && lookup_r;
     o_frame.bank = i_beat.bank;
+    o_frame.synced = i_beat.synced;
     o_frame.mac_error = i_beat.user;
     o_frame.runt = (beat_r < RUNT_BEAT) || ((beat_r == RUNT_BEAT) && (beat_bytes < RUNT_BYTES));
     o_frame.oversize = (beat_r > OVER_BEAT) || ((beat_r == OVER_BEAT) && (beat_bytes > OVER_BYTES));

@@ -9,6 +9,7 @@ module fl_ing_stage
     input fl_time_t  i_free_time,
     input fl_ctime_t i_ctime,
     input logic      i_bank,
+    input logic      i_synced,
 
     // AXI4-STREAM SLAVE
     input  logic              i_rx_tvalid,
@@ -59,6 +60,7 @@ module fl_ing_stage
   assign beat_in.last = i_rx_tlast;
   assign beat_in.user = i_rx_tuser;
   assign beat_in.bank = i_bank;
+  assign beat_in.synced = i_synced;
   assign stamp_in.free = i_free_time;
   assign stamp_in.ctime = i_ctime;
 

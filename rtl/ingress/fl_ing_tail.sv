@@ -186,6 +186,7 @@ module fl_ing_tail
       chk_r.arr_ctime <= i_frame.stamp.ctime;
       chk_r.arr_free  <= i_frame.stamp.free;
       chk_r.bank      <= i_frame.bank;
+      chk_r.synced    <= i_frame.synced;
     end
   end
 

@@ -12,6 +12,7 @@ module fl_ingress
     input fl_time_t  i_free_time,
     input fl_ctime_t i_ctime,
     input logic      i_bank,
+    input logic      i_synced,
 
     // AXI4-STREAM SLAVE
     input  logic              i_rx_tvalid,
@@ -78,6 +79,7 @@ module fl_ingress
       .i_free_time (i_free_time),
       .i_ctime     (i_ctime),
       .i_bank      (i_bank),
+      .i_synced    (i_synced),
       .i_rx_tvalid (i_rx_tvalid),
       .o_rx_tready (o_rx_tready),
       .i_rx_tdata  (i_rx_tdata),
