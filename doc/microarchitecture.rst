@@ -286,12 +286,15 @@ Compression sorter
 ------------------
 
 ``fl_cmp_sorter`` applies the 15 levels of the 32-point odd-even merge
-network to one bank of 32 offsets, one level a cycle. In each level an entry
-compares itself with its partner at distance 1, 2, 4, 8 or 16 and takes the
-partner's value when the pair is out of order. The level is a one-hot
-register, so every select is ready at the start of the cycle. A level is
-about 1.4 ns at the slow corner once wired (1.02 ns in synthesis before
-placement), so two levels in one cycle would not fit.
+network to one bank of 32 offsets, one level a cycle. An offset is the
+point's distance from tp1 in 40 bits of 2^-16 ns. It keeps the full
+resolution of the points, because a coarser offset can put tcc outside
+s[d] and s[k-1-d]. In each level an entry compares itself with its partner
+at distance 1, 2, 4, 8 or 16 and takes the partner's value when the pair is
+out of order. The level is a one-hot register, so every select is ready at
+the start of the cycle. A level is about 1.4 ns at the slow corner once
+wired (1.02 ns in synthesis before placement), so two levels in one cycle
+would not fit.
 
 The points of a process sit in the lowest entries and the rest are all ones.
 After the levels that merge blocks of 2^m entries, the lowest block holds
@@ -314,7 +317,7 @@ that arrive while it is busy wait in a queue of two entries, and
 ``fl_compress`` sees a ready that is low only when the queue is full. A
 closed process then stays pending in its slot. Pending slots drain oldest
 first, and slots that close in the same cycle drain in slot order. The
-sorter holds 3,680 flop bits (bank, two queue entries, tags and control),
+sorter holds 4,448 flop bits (bank, two queue entries, tags and control),
 against 19,504 for the pipelined network it replaces.
 
 The compression point must still be reached after the pulse when four

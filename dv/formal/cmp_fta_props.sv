@@ -3,8 +3,7 @@ module fl_cmp_fta_props
   import fl_pkg::*;
 #(
   parameter int NUM_PTS = 32,
-  parameter int OFS_W   = 32,
-  parameter int OFS_LSB = 8,
+  parameter int OFS_W   = 40,
   parameter int SPAN_W  = 35,
   localparam int IDX_W = $clog2(NUM_PTS)
 ) (
@@ -77,9 +76,8 @@ module fl_cmp_fta_props
   logic             fields_ok;
 
   assign rel = o_cmp.tcp - out.base;
-  assign tcc = rel[OFS_LSB+:OFS_W];
-  assign bound_ok = (rel[OFS_LSB-1:0] == '0) && ((rel >> (OFS_LSB + OFS_W)) == '0)
-      && (out.low <= tcc) && (tcc <= out.high);
+  assign tcc = rel[OFS_W-1:0];
+  assign bound_ok = ((rel >> OFS_W) == '0) && (out.low <= tcc) && (tcc <= out.high);
   assign fields_ok = (o_cmp.pcf_type == out.pcf.pcf_type)
       && (o_cmp.cycle == out.pcf.cycle)
       && (o_cmp.membership == out.pcf.membership)
@@ -124,7 +122,6 @@ endmodule
 
 bind fl_cmp_fta fl_cmp_fta_props #(
   .NUM_PTS(NUM_PTS),
-  .OFS_W  (OFS_W),
-  .OFS_LSB(OFS_LSB),
-  .SPAN_W (SPAN_W)
+  .OFS_W (OFS_W),
+  .SPAN_W(SPAN_W)
 ) u_cmp_fta_props (.*);

@@ -3,8 +3,7 @@ module fl_cmp_fta
   import fl_pkg::*;
 #(
     parameter int NUM_PTS = 32,
-    parameter int OFS_W   = 32,
-    parameter int OFS_LSB = 8,
+    parameter int OFS_W   = 40,  // offsets in 2^-16 ns
     parameter int SPAN_W  = 35
 ) (
     input  logic                                 i_clk,
@@ -19,7 +18,7 @@ module fl_cmp_fta
 );
 
   localparam int IDX_W = $clog2(NUM_PTS);
-  localparam int MID_LSB = OFS_LSB + OFS_W;  // first bit above the tcc sum
+  localparam int MID_LSB = OFS_W;  // first bit above the tcc sum
   localparam int TOP_LSB = MID_LSB + 32;
 
   logic [           4:0] valid_r;
@@ -69,13 +68,11 @@ module fl_cmp_fta
   logic        [       OFS_W-1:0] sum_lo_r;
   logic                           sum_lo_carry_r;
   logic        [TIME_W-1:MID_LSB] base_hi3_r;
-  logic        [     OFS_LSB-1:0] base_lo3_r;
   fl_cmp_pcf_t                    pcf3_r;
 
   always_ff @(posedge i_clk) begin
-    {sum_lo_carry_r, sum_lo_r} <= {1'b0, base_r[MID_LSB-1:OFS_LSB]} + {1'b0, tcc_r};
+    {sum_lo_carry_r, sum_lo_r} <= {1'b0, base_r[MID_LSB-1:0]} + {1'b0, tcc_r};
     base_hi3_r                 <= base_r[TIME_W-1:MID_LSB];
-    base_lo3_r                 <= base_r[OFS_LSB-1:0];
     pcf3_r                     <= pcf2_r;
   end
 
@@ -89,7 +86,7 @@ module fl_cmp_fta
   always_ff @(posedge i_clk) begin
     {sum_mid_carry_r, sum_mid_r} <= {1'b0, base_hi3_r[TOP_LSB-1:MID_LSB]} + 33'(sum_lo_carry_r);
     base_top4_r                  <= base_hi3_r[TIME_W-1:TOP_LSB];
-    sum_lo4_r                    <= {sum_lo_r, base_lo3_r};
+    sum_lo4_r                    <= sum_lo_r;
     pcf4_r                       <= pcf3_r;
   end
 

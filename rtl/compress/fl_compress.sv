@@ -31,8 +31,7 @@ module fl_compress
   // TCO_MIN_NS leaves before tcp.
 
   localparam int PT_IDX_W = $clog2(NUM_PTS);
-  localparam int OFS_W = 32;  // point offset from tp1, 2^-8 ns
-  localparam int OFS_LSB = FRAC_W - 8;
+  localparam int OFS_W = 40;  // point offset from tp1, 2^-16 ns
   localparam int DIFF_W = 48;  // time differences, 32.16 ns
   localparam int HALF_W = 24;
   localparam int EDGE_W = 34;  // window edges, ns
@@ -215,7 +214,7 @@ module fl_compress
       for (int w = 0; w < NUM_WIN; w++) begin
         e2_ge_r[j][w] <= !diff[j][DIFF_W-1] && (EDGE_W'(diff[j][DIFF_W-2:FRAC_W]) >= edges[w]);
       end
-      e2_ofs_r[j] <= diff[j][OFS_LSB+:OFS_W];
+      e2_ofs_r[j] <= diff[j][OFS_W-1:0];
     end
   end
 
@@ -409,7 +408,6 @@ module fl_compress
   fl_cmp_fta #(
       .NUM_PTS(NUM_PTS),
       .OFS_W  (OFS_W),
-      .OFS_LSB(OFS_LSB),
       .SPAN_W (SPAN_W)
   ) u_fta (
       .i_clk      (i_clk),
@@ -517,10 +515,10 @@ module fl_compress
     int                   above;
     int                   d;
     rel = tcp - proc.tp1 - (fl_time_t'(proc.span) << FRAC_W);
-    if (rel[OFS_LSB-1:0] != '0 || (rel >> (OFS_LSB + OFS_W)) != '0) begin
+    if ((rel >> OFS_W) != '0) begin
       return 1'b0;
     end
-    tcc   = rel[OFS_LSB+:OFS_W];
+    tcc   = rel[OFS_W-1:0];
     d     = (int'(proc.count) - 1) >> 1;
     d     = (d > int'(proc.f)) ? int'(proc.f) : d;
     below = 0;

@@ -30,7 +30,7 @@ typedef struct {
   int cnt;
   uint32_t memb;
   int opener;
-  uint32_t ofs[MAX_PTS];
+  uint64_t ofs[MAX_PTS]; /* from tp1, 2^-16 ns */
 } proc_t;
 
 typedef struct {
@@ -63,24 +63,24 @@ static u128 make_time(unsigned long long lo, unsigned int hi) {
   return ((((u128)(hi & 0xffffu)) << 64) | (u128)lo);
 }
 
-static int cmp_u32(const void *a, const void *b) {
-  uint32_t x = *(const uint32_t *)a;
-  uint32_t y = *(const uint32_t *)b;
+static int cmp_u64(const void *a, const void *b) {
+  uint64_t x = *(const uint64_t *)a;
+  uint64_t y = *(const uint64_t *)b;
   return (x > y) - (x < y);
 }
 
 static void close_proc(proc_t *p) {
-  uint32_t s[MAX_PTS];
+  uint64_t s[MAX_PTS];
   int d;
   uint64_t tcc;
   uint64_t span;
   expect_t *e;
 
-  memcpy(s, p->ofs, sizeof(uint32_t) * (size_t)p->cnt);
-  qsort(s, (size_t)p->cnt, sizeof(uint32_t), cmp_u32);
+  memcpy(s, p->ofs, sizeof(uint64_t) * (size_t)p->cnt);
+  qsort(s, (size_t)p->cnt, sizeof(uint64_t), cmp_u64);
   d = (p->cnt - 1) / 2;
   if (d > cfg_f) d = cfg_f;
-  tcc = ((uint64_t)s[d] + (uint64_t)s[p->cnt - 1 - d]) >> 1;
+  tcc = (s[d] + s[p->cnt - 1 - d]) >> 1;
   span = (uint64_t)(cfg_f + 1) * cfg_p + cfg_tco;
 
   if (num_expects == cap_expects) {
@@ -93,7 +93,7 @@ static void close_proc(proc_t *p) {
   e->memb = p->memb;
   e->ctime = p->ctime;
   e->count = p->cnt;
-  e->tcp = (p->tp1 + ((u128)span << 16) + ((u128)tcc << 8)) & TIME_MASK;
+  e->tcp = (p->tp1 + ((u128)span << 16) + (u128)tcc) & TIME_MASK;
   e->close_cyc = now_cyc;
   e->open = 1;
   p->live = 0;
@@ -173,7 +173,7 @@ int cm_record(long long cyc, int port, int type, int cycle, unsigned int memb,
     proc_t *p = &procs[i];
     if (p->live && p->type == type && p->cycle == cycle && p->ctime == ctime) {
       if (p->memb & memb) return R_DUPLICATE;
-      p->ofs[p->cnt++] = (uint32_t)((tp - p->tp1) >> 8);
+      p->ofs[p->cnt++] = (uint64_t)(tp - p->tp1);
       p->memb |= memb;
       p->got = 1;
       return R_JOINED;

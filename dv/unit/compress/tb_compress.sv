@@ -804,6 +804,94 @@ module tb_compress;
     end
   endtask
 
+  // FINE_OFFSETS
+  // Every offset has bits below 2^-8 ns, and tcp is checked against the sorted
+  // offsets at 2^-16 ns as well as against the model.
+  task automatic fine_round(string what, int f, int p_ns, int tco, int cycle_no,
+                            longint unsigned offsets[$]);
+    fl_time_t               t;
+    fl_time_t               expected;
+    longint unsigned        sorted   [$];
+    int                     k;
+    int                     depth;
+    logic            [31:0] memb;
+    k      = offsets.size();
+    sorted = offsets;
+    sorted.sort();
+    depth = (k - 1) / 2;
+    if (depth > f) begin
+      depth = f;
+    end
+
+    outs.delete();
+    memb = '0;
+    t    = free_time + ns(1000);
+    for (int i = 0; i < k; i++) begin
+      add_rec(i, PCF_TYPE_IN, cycle_no, 64'(cycle_no), t + fl_time_t'(offsets[i]));
+      memb[i] = 1'b1;
+    end
+    settle();
+    expect_total(what, 1);
+    expect_out(what, PCF_TYPE_IN, cycle_no, memb, k);
+
+    expected = t + ns(longint'(f + 1) * p_ns + tco) +
+        fl_time_t'((sorted[depth] + sorted[k-1-depth]) >> 1);
+    if (outs[0].tcp != expected) begin
+      fail_test($sformatf(
+                "%s: k %0d f %0d tcp %0h, expected %0h (%0d units of 2^-16 ns off)",
+                what,
+                k,
+                f,
+                outs[0].tcp,
+                expected,
+                longint'(outs[0].tcp - expected)
+                ));
+    end
+  endtask
+
+  function automatic longint unsigned fine_offset(int window, int p_ns);
+    longint unsigned offset;
+    offset = longint'(rnd(32'(p_ns) << 8)) << 8;
+    offset |= longint'(1 + rnd(255));
+    return offset + (longint'(window * p_ns) << FRAC_W);
+  endfunction
+
+  task automatic test_fine_offsets();
+    longint unsigned offsets[$];
+
+    // Three points in window 1 with f = 1 give tcc = s[1]
+    set_sync(1, 1000, 1000, 64);
+    for (int n = 0; n < 20; n++) begin
+      longint unsigned a;
+      longint unsigned b;
+      a = fine_offset(0, 1000);
+      b = fine_offset(0, 1000);
+      while (b == a) begin
+        b = fine_offset(0, 1000);
+      end
+      offsets = '{0, (a < b) ? a : b, (a < b) ? b : a};
+      fine_round("fine_offsets three", 1, 1000, 1000, n, offsets);
+    end
+
+    // Random k, f, P and Tco. The points fill the windows in turn, so every one is kept.
+    for (int n = 0; n < 150; n++) begin
+      int f;
+      int p_ns;
+      int tco;
+      int k;
+      f    = int'(rnd(MAX_F + 1));
+      p_ns = 200 + int'(rnd(2800));
+      tco  = TCO_MIN_NS + int'(rnd(1500));
+      k    = 1 + int'(rnd(NUM_SM));
+      set_sync(f, p_ns, tco, 64);
+      offsets = '{0};
+      for (int i = 1; i < k; i++) begin
+        offsets.push_back(fine_offset((i - 1) % (f + 1), p_ns));
+      end
+      fine_round("fine_offsets random", f, p_ns, tco, 20 + n % 40, offsets);
+    end
+  endtask
+
   // RANDOM
   // Mode 0: f = 1, twelve SMs, moderate faults. Mode 1: f = 2, 32 SMs,
   // cycle wrap at 256. Mode 2: tiny windows and dense bursts that press the
@@ -1036,6 +1124,7 @@ module tb_compress;
       "duplicates": test_duplicates();
       "tco_min": test_tco_min();
       "sort_queue": test_sort_queue();
+      "fine_offsets": test_fine_offsets();
       "reset_mid": test_reset_mid();
       default: begin
         if (test.substr(0, 5) == "random") begin
