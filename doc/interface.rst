@@ -69,7 +69,9 @@ frame whose last beat has ``i_rx_tuser`` set is dropped (``MAC_ERROR``).
 The MAC contract: the MAC crosses from its own 156.25 MHz clock and keeps
 the inter-frame gap, so a frame of L bytes is followed by the next frame's
 first beat no sooner than (L + 20) x 0.8 ns after its own first beat, with
-at most 32 beats of burst catch-up from the MAC's crossing FIFO. The staging
+at most 32 beats of burst catch-up from the MAC's crossing FIFO. A MAC's
+beats may lag its wire by up to 32 beats (204.8 ns) and then come back to
+back, so a first beat may come up to 204.8 ns before that bound. The staging
 FIFO holds 64 beats. Under this contract ``o_rx_tready`` never drops after
 initialization.
 
@@ -110,14 +112,16 @@ frame to frame. A start that the MAC held for more than ``W`` re-bases
 ``p`` on itself.
 
 BYTE_TIME must not be longer than the byte time of the fastest wire the
-port can meet, measured on the free-running timer. Its reset value, 52,418
-(0.79984 ns), is 200 ppm short of 0.8 ns, which covers a MAC oscillator
-and a core oscillator each within 100 ppm. A busy port therefore offers
+port can meet, nor more than 400 ppm shorter than the byte time of the
+slowest wire, both measured on the free-running timer. Its reset value,
+52,418 (0.79984 ns), is 200 ppm short of 0.8 ns, which meets both bounds
+for a MAC oscillator and a core oscillator each within 100 ppm. A busy port
+therefore offers
 frames faster than its wire takes them, and the MAC's first-beat hold sets
 the rate. Once one start of a busy period has been held, the wire does not
-idle until the port runs out of frames. A hold lasts at most about 7.4 ns
+idle until the port runs out of frames. A hold lasts at most about 7.6 ns
 (2.4 ns of lane alignment, 2.4 ns of deficit idle count, one cycle for
-``W`` and 200 ppm of the frame), because ``p`` re-bases on any start held
+``W`` and 400 ppm of the frame), because ``p`` re-bases on any start held
 longer than ``W``.
 
 Frames and virtual links
@@ -272,7 +276,9 @@ frame dropped whole, in this order:
 So a port, VL or class that reaches its quota loses only its own frames. A
 frame dropped at ingress returns its cells at once. A copy sent or dropped at
 egress puts a release into its port's release queue (512 entries), and the
-buffer manager takes one release a cycle from the ports in turn. The cells
+buffer manager takes one release a cycle from the ports in turn. A copy
+counts as sent once its last row has been read from the buffer, which can be
+before the MAC takes its last beat. The cells
 of a frame aged at a cluster-cycle boundary therefore return up to about
 2,048 cycles after it when every slot of every port ages at once, and 13
 cycles later for each per-link counter access made meanwhile.
@@ -282,7 +288,9 @@ Egress scheduling
 
 Each port has 256 TT slots, four RC queues (one per priority), eight BE
 queues (one per ingress port) and a PCF queue four descriptors deep for the
-synchronization engine. Frames from one ingress port to one queue leave in
+synchronization engine. An engine PCF dispatched while a port's PCF queue is
+full is not sent on that port, and no counter shows it.
+Frames from one ingress port to one queue leave in
 arrival order. Frames from different ports to one queue leave in the order
 in which they were committed, which is free between frames whose last beats
 arrive within 64 cycles of each other.
@@ -337,7 +345,10 @@ the time the walk holds it, it is served late as above and the walk goes on
 in time order.
 
 A TT frame enters the slot its VL names on each of its destination ports. A
-frame for an occupied slot is dropped (TT_OVERRUN). A frame still in its
+frame for an occupied slot is dropped (TT_OVERRUN). A slot is free again
+from the cycle in which the port decides to start its frame, which is up to
+seven cycles before the start, and earlier still by any hold of the MAC.
+A frame still in its
 slot at the end of the cluster cycle after the one in which it entered is
 dropped (TT_AGED). A frame is in its slot at most 64 cycles after its last
 beat was accepted at ingress. Schedules must leave that much between a
@@ -361,7 +372,7 @@ occupied or not, and G covers the start latency and the age of the values
 the decision uses: 8 x ceil(PERIOD in ns) + 1 ns, 25 ns at 425 MHz. At a
 PERIOD of at most 2.4 ns, G is at least 8.2 ns longer than the seven cycles
 of start latency. That covers the MAC's first-beat hold (at most about
-7.4 ns, see Egress) and the 200 ppm by which BYTE_TIME may be short of the
+7.6 ns, see Egress) and the 400 ppm by which BYTE_TIME may be short of the
 wire's byte time, so the 27 bytes (24 on the wire and 3 for the lane
 alignment) reach the latest end of the frame on the wire, gap included. An
 engine step can land from the correction point (below) to 320 ns after it, so a frame must also leave Π more when
@@ -475,7 +486,7 @@ dropped (PQ_FULL). Records leave the queue in tp order once the free-running
 timer passes ``tp + 256 ns``, which covers the parse latency, so every later
 step sees events in time order. A released point is also placed on the
 synchronized clock: its cycle time is the current cycle time minus the
-free-running time elapsed since tp.
+free-running time elapsed since tp, to within one 2^-16 ns unit.
 
 Compression (CM)
 ~~~~~~~~~~~~~~~~
@@ -533,7 +544,7 @@ asynchronous membership. At the correction point:
 * with a best point, the clock steps by ``TS - tp(best)`` and RATE_TRIM
   changes by the step (in 2^-16 ns) shifted right arithmetically by
   RATE.SHIFT, saturating at +-RATE_LIMIT (RATE_LIMIT zero keeps the trim at
-  zero);
+  zero), unless this correction point detects a clique or a sync loss;
 * the sync count is the number of bits of the best point within
   MASTER_MASK (0 without one). The async count is the number of bits of the
   asynchronous membership within MASTER_MASK and outside the best point's
@@ -622,7 +633,8 @@ Any role in SYNC or STABLE leaves for INTEGRATE after LOSS_CYCLES
 consecutive cycles that count towards sync loss (sync loss). On a clique a
 standard-integrity SM enters COLD_START, and any other standard-integrity
 node enters INTEGRATE. A high-integrity node instead integrates at once on
-the asynchronous compressed IN with the most bits seen in the cycle, if it
+the asynchronous compressed IN with the most bits seen in the cycle, the
+earliest on a tie, if it
 has at least INT_THRESHOLD bits, and otherwise enters INTEGRATE. It then
 takes one large correction and is back within the next cycle. The reference
 leaves this recovery open, and the rule is ours.
@@ -632,7 +644,8 @@ Registers
 
 The APB4 port decodes 18 address bits. Registers are 32 bits wide at
 word-aligned addresses. Plain registers answer in the access phase with no
-wait state. A write honours ``i_pstrb`` on read-write registers. An access
+wait state. A write honours ``i_pstrb`` on read-write registers and
+IRQ_STATUS. An access
 to an address that is not mapped or not word-aligned, and a write to a
 read-only register, answer with ``o_pslverr``. Writes that clear a per-port
 drop counter, CLIQUE_COUNT or LOSS_COUNT, and writes to SW_STEP, ignore the
@@ -762,8 +775,11 @@ can produce:
   ingress side makes at most one update a cycle over all ports, and its queue
   holds 70.
 
-A count can trail its drop. A per-port counter shows a drop at ingress or in
-the synchronization engine to a read that starts 4 cycles later. A per-link
+A count can trail its drop. A per-port counter shows an ingress drop to a
+read that starts 68 cycles after the frame's last-beat handshake, a PQ_FULL
+drop to one that starts 80 cycles after it, and a NO_PROCESS drop to one that
+starts 46 cycles after the free-running timer passes the PCF's tp + 256 ns.
+A per-link
 update from that side can wait behind 69 others, so it shows to a read that
 starts 100 cycles after the drop. An egress drop is counted only when the
 buffer manager takes the frame's release, and it shows in both counters to a
@@ -808,7 +824,9 @@ a lookup. The order of a table write and a lookup of the same entry in the
 same cycle is free. The link drop counters are 32 bits, saturating.
 
 Schedules, slot timing and policers have banks 0 and 1. The active bank is
-ACTIVE_BANK and software writes the other one. A swap requested through SWAP
+ACTIVE_BANK, and software writes the other one, with the other bank's
+SCHED_COUNT field. The active bank and its count are written only before the
+clock is first synchronized after reset. A swap requested through SWAP
 takes effect at the next cluster-cycle boundary, or, when requested in the
 last integration cycle of a cluster cycle, at the boundary after it. Then the
 three tables swap together, SWAP_PENDING clears and SWAP_DONE is set. A TT
@@ -827,9 +845,13 @@ tables (VL table, schedules, slot timing, policer state and configuration,
 per-link counters) are cleared to zero by a sweep of 4,096 cycles. Until it
 ends, ``o_rx_tready`` is low and table windows hold ``o_pready`` low. Other
 registers answer from the first cycle after reset. ``o_tx_tvalid`` is low
-during reset and initialization. A frame that a MAC was sending when the core
-was reset is not seen; a MAC that is itself reset in mid-frame must end the
-frame with ``tlast`` and ``tuser`` set, and it is dropped (MAC_ERROR).
+during reset and initialization. A frame under way on a transmit port when
+the core is reset ends without its last beat, and the MAC must abort it on
+the wire. A frame that a MAC was sending when the core was reset is lost.
+Its rest, which the MAC sends after initialization, is received as a frame
+of its own and, with every table empty, dropped and counted (RUNT or
+UNKNOWN_VL). A MAC that is itself reset in mid-frame must end the frame with
+``tlast`` and ``tuser`` set, and it is dropped (MAC_ERROR).
 
 Configuration rules
 -------------------
