@@ -214,9 +214,10 @@ code  reason          condition
 8     NO_START        a continuation with no frame in reassembly
 9     NEW_START       a start fragment while a frame is in reassembly: the
                       older frame is dropped and the new one is received
-10    LINK_FAULT      a frame in progress or in reassembly when the
-                      receiver sees a fault ordered set (one drop for each
-                      frame)
+10    LINK_FAULT      a frame in reassembly, other than the one whose
+                      mPacket the fault ordered set interrupts, when the
+                      receiver sees a fault ordered set; the interrupted
+                      mPacket's frame is dropped as XGMII_ERR
 ====  ==============  ======================================================
 
 - An mPacket too short to hold its SMD and mCRC or FCS is a runt.
@@ -600,19 +601,33 @@ extension.
   ``STEP_THRESHOLD`` from one cycle to the next, the gates take the port's
   fallback states and the hold is released, until the engine has found its
   place in the cycle again (within 1,024 cycles of the time becoming valid
-  or of the step).
+  or of the step). A frame selected while the time was valid can still
+  start after it goes invalid, up to 426 ns later, or 548 ns for an express
+  frame while preemption is active. A preemptable frame can also wait for
+  the express frames sent ahead of it.
 - A configuration error (an interval under 64 ns, a list length of 0 or
   over 256, a cycle time of 0) sets the gate error cause; the change is not
   made and the old list stays in force.
 - A change that is installed sets the change-done cause.
 
-Guard band. A frame of class ``c`` starts only if its last byte leaves
-before the gate of ``c`` closes. The time taken is that of the whole
-mPacket: preamble, frame after its edit and padding, and FCS. This holds
-for preemptable frames too, except at a close that a hold covers, where only
-the minimum first fragment must fit. A preemptable frame that express
-frames preempt after it started may end later than planned by the express
-time that preempted it, and that is the only overrun allowed.
+Guard band. A frame of class ``c`` is selected only if the gate of ``c``
+closes at least ``S + 0.8125 x (B + 64)`` ns after the network time of two
+cycles before, the product rounded down to whole ns. ``B`` is the mPacket
+in bytes (preamble, frame after its edit and padding, and FCS), plus 150
+bytes for an express class while preemption is active, for the rest of a
+preemptable fragment that cannot be cut. The 64 bytes cover the words of the
+frame ahead still to leave, its gap and the preamble. ``S`` is the reader's
+worst start delay, ``ceil(2.353 x (16 x min(r, 6) + 56)) + 16`` ns for a
+frame of ``r`` buffer rows (``r = ceil(D / 32)`` with ``D`` its bytes
+without FCS before the edit), so 224 ns for a 64-byte frame and 374 ns from
+165 bytes on. A frame therefore needs 276 ns (64 bytes) to 445 ns (1,528
+bytes) more than its mPacket time at 0.8 ns a byte, and windows must be
+sized with it. At a close that a hold covers, a preemptable frame needs
+only ``S + 0.8125 x (64 x (1 + addFragSize) + 72)`` ns when that is less,
+the minimum first fragment's mPacket with the same allowance. A preemptable
+frame that express frames preempt after it started may end later than
+planned by the express time that preempted it, and that is the only overrun
+allowed.
 
 Hold. The hold is raised ``HOLD_ADVANCE`` ns before the start of each
 set-and-hold entry and dropped at the start of each set-and-release entry.
@@ -637,7 +652,8 @@ Table windows
 
 Software reaches the tables through the window of the register map with a
 128-bit entry. Bit n below is bit n of the window's data words. Every table
-is cleared by reset, and an access is acknowledged within 64 cycles.
+is cleared by reset, except that each recovery instance starts with TAKE_ANY
+set, and an access is acknowledged within 64 cycles.
 
 VLAN table (``TBL_VLAN``), address VID 0 to 4,095:
 

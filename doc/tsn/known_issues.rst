@@ -112,8 +112,12 @@ Weaknesses
        2 us ahead is met late. Every gate shows closed for up to four cycles
        while a new list loads.
    * - guard band start delay
-     - The guard band allows for the reader's worst start delay at the
-       buffer's worst read waits, which is pessimistic for long frames.
+     - The guard band adds 276 ns (64-byte frame) to 445 ns (1,528 bytes)
+       to the mPacket time, and as much to the minimum first fragment at a
+       close that a hold covers. Most of it is the reader's worst start
+       delay at the buffer's worst read waits, which a frame seldom meets,
+       so windows must be sized well above their frames' wire time. A class
+       whose windows are sized by the mPacket alone never sends.
    * - preemptable start after express
      - Express frames that delay a preemptable frame's start are not
        included in its guard band.

@@ -416,8 +416,9 @@ Recovery instances
 ------------------
 
 Each of the 256 recovery instances has a configuration and state entry in
-``TBL_RCVY`` at address 0 to 255. A write sets the whole entry, state
-included, so software writes an instance with TAKE_ANY set before any
+``TBL_RCVY`` at address 0 to 255. Every entry is cleared by reset, except
+that each instance starts with TAKE_ANY set. A write sets the whole entry,
+state included, so software writes an instance with TAKE_ANY set before any
 stream uses it. A read returns the configuration and the current state.
 
 .. list-table::
