@@ -402,9 +402,10 @@ order:
 5. The ingress port, ports that are not members of VLAN ``v``, and disabled
    ports are removed from the mask. An empty mask: dropped, NO_DEST (13).
 
-These drops are counted on the ingress port. ``PORT_EN`` is read at a
-frame's first word, and a frame on a disabled port takes no lookup and no
-cell. A frame that the lookup passes and that finds no cell is dropped as
+These drops are counted on the ingress port. ``PORT_EN`` is read when the
+frame's first word reaches ingress, at most 10 cycles after the PCS
+delivered its first byte, and a frame on a disabled port takes no lookup and
+no cell. A frame that the lookup passes and that finds no cell is dropped as
 NO_CELL; a frame that the lookup drops is never counted NO_CELL. DEI is
 ignored, and a tagged VID of 0xFFF is used as it is.
 
