@@ -290,7 +290,8 @@ the specification alone, which gave the other rows.
      - major
      - The transmit MAC takes a first beat only when its wire can begin the
        frame within 3 bytes. BYTE_TIME resets 200 ppm short of 0.8 ns and
-       must not exceed the fastest wire's byte time. G grows to eight
+       must not exceed the fastest wire's byte time nor fall more than
+       400 ppm below the slowest wire's. G grows to eight
        cycles to cover the hold.
      - ``top/line_rate_sustained`` (MAC model with the hold and the deficit
        idle count, testbench timer 25 ppm slow)

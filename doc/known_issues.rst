@@ -226,7 +226,7 @@ Weaknesses
      - The model predicts a TT frame as late from the previous TT frame's
        wire end at L + 24 bytes. The deficit idle count moves a single
        frame's wire time by up to 3 bytes either way, and the MAC's
-       first-beat hold adds up to about 7.4 ns, so an instant that close to
+       first-beat hold adds up to about 7.6 ns, so an instant that close to
        the start-window edge can be predicted wrongly. No test places one
        there.
    * - egress pacing step at the line rate
@@ -237,7 +237,7 @@ Weaknesses
    * - first-beat hold length
      - ``top/line_rate_sustained`` reports the worst hold (7.06 ns, three
        cycles) but does not fail on it, because the specification gives the
-       hold only as about 7.4 ns.
+       hold only as about 7.6 ns.
    * - egress look-ahead timer
      - The egress unit keeps its own copy of the low 12 bits of the clock's
        free-running accumulator to predict the timer two cycles ahead. It

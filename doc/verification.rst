@@ -61,7 +61,7 @@ meets this, and each of them is checked on its own:
 
 The hold before the first start of a size is the test's own stall and does
 not count as a hold. The worst hold is reported and not failed, because the
-specification gives it only as about 7.4 ns.
+specification gives it only as about 7.6 ns.
 
 A last phase sends 24 frames of 64 bytes per port into MACs that keep
 ``i_tx_tready`` high, so no start is held and every start must come in the
