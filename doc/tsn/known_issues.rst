@@ -118,6 +118,13 @@ Weaknesses
        delay at the buffer's worst read waits, which a frame seldom meets,
        so windows must be sized well above their frames' wire time. A class
        whose windows are sized by the mPacket alone never sends.
+   * - express guard band and addFragSize
+     - The guard band of an express class adds 150 bytes for the rest of a
+       preemptable fragment that cannot be cut, which is the worst case at
+       addFragSize 0 only. At addFragSize 1 to 3 that rest can reach 214,
+       278 or 342 bytes (Worst-case express wait), so an express frame can
+       end up to 51.2, 102.4 or 153.6 ns after its gate closes. No test
+       sends an express frame at a close with addFragSize above 0.
    * - preemptable start after express
      - Express frames that delay a preemptable frame's start are not
        included in its guard band.
