@@ -832,7 +832,10 @@ clock is first synchronized after reset. A swap requested through SWAP
 takes effect at the next cluster-cycle boundary, or, when requested in the
 last integration cycle of a cluster cycle, at the boundary after it. Then the
 three tables swap together, SWAP_PENDING clears and SWAP_DONE is set. A TT
-frame already in a slot or on the wire is unaffected. While a swap is
+frame already in a slot or on the wire is unaffected. A frame whose last
+beat came before the swap is still checked against the old bank, up to 64
+cycles after it, so software writes the old bank's slot-timing and policer
+entries only from 64 cycles after SWAP_DONE is set. While a swap is
 pending, a port's guard band in the last integration cycle before the swap
 also respects the first instant of the other bank.
 
