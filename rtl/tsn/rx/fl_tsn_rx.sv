@@ -148,7 +148,8 @@ module fl_tsn_rx
 
   // HEADER CLASSIFICATION
   logic                        hdr_start;
-  logic                        hdr_preamble;
+  logic                        hdr_pre_fault;  // a fault among preamble bytes 1 to 5
+  fl_tsn_drop_e                hdr_pre_why;
   logic            [      7:0] hdr_b6;
   logic            [      7:0] hdr_b7;
   logic            [      3:0] hdr_is_s;
@@ -159,9 +160,28 @@ module fl_tsn_rx
   logic            [      1:0] hdr_frag;
 
   assign hdr_start = head.ctrl[0] && (head.data[7:0] == XG_START);
-  assign hdr_preamble = (head.ctrl[7:1] == '0) && (head.data[47:8] == {5{XG_PREAMBLE}});
   assign hdr_b6 = head.data[55:48];
   assign hdr_b7 = head.data[63:56];
+
+  // A /T/ ends the mPacket as a runt, any other control character is an error at its byte
+  function automatic fl_tsn_drop_e ctrl_fault(input logic [7:0] value);
+    return (value == XG_TERM) ? DROP_RUNT : DROP_XGMII_ERR;
+  endfunction
+
+  // first fault in byte order
+  always_comb begin
+    hdr_pre_fault = 1'b0;
+    hdr_pre_why   = DROP_NONE;
+    for (int i = 5; i >= 1; i--) begin
+      if (head.ctrl[i]) begin
+        hdr_pre_fault = 1'b1;
+        hdr_pre_why   = ctrl_fault(head.data[8*i+:8]);
+      end else if (head.data[8*i+:8] != XG_PREAMBLE) begin
+        hdr_pre_fault = 1'b1;
+        hdr_pre_why   = DROP_SMD;
+      end
+    end
+  end
 
   always_comb begin
     hdr_fc_s = 2'd0;
@@ -175,6 +195,18 @@ module fl_tsn_rx
       if (hdr_is_c[i]) hdr_fc_c = 2'(i);
       if (hdr_is_f[i]) hdr_frag = 2'(i);
     end
+  end
+
+  // A continuation that does not fit the frame in reassembly drops that frame once, for
+  // the first fault from its frame count on
+  fl_tsn_drop_e cont_why;
+
+  always_comb begin
+    if (hdr_fc_c != asm_fc_r) cont_why = DROP_FRAG_CNT;
+    else if (head.ctrl[7]) cont_why = ctrl_fault(hdr_b7);
+    else if (hdr_is_f == '0) cont_why = DROP_SMD;
+    else if (hdr_frag != asm_frag_r) cont_why = DROP_FRAG_CNT;
+    else cont_why = DROP_NONE;
   end
 
   // BODY WORD
@@ -377,10 +409,15 @@ module fl_tsn_rx
           len_nxt = '0;
           crc_cur_nxt = CRC_INIT;
           state_nxt = ST_BODY;
-          if (!hdr_preamble) begin
+          // Bytes 1 to 7 are checked in wire order, and a control character goes ahead of
+          // an SMD fault at its own byte.
+          if (hdr_pre_fault) begin
             state_nxt  = ST_IDLE;
-            cnt_nxt[0] = event_of(CNT_DROP, DROP_SMD, '0);
-            cnt_nxt[1] = event_of(CNT_MM_SMD_ERR, DROP_NONE, '0);
+            cnt_nxt[0] = event_of(CNT_DROP, hdr_pre_why, '0);
+            if (hdr_pre_why == DROP_SMD) cnt_nxt[1] = event_of(CNT_MM_SMD_ERR, DROP_NONE, '0);
+          end else if (head.ctrl[6] || (hdr_b6 == XG_PREAMBLE && head.ctrl[7])) begin
+            state_nxt  = ST_IDLE;
+            cnt_nxt[0] = event_of(CNT_DROP, ctrl_fault(head.ctrl[6] ? hdr_b6 : hdr_b7), '0);
           end else if (hdr_b6 == XG_PREAMBLE && hdr_b7 == SMD_E) begin
             kind_nxt = K_EXP;
           end else if (hdr_b6 == XG_PREAMBLE && hdr_b7 == SMD_R) begin
@@ -408,26 +445,22 @@ module fl_tsn_rx
             asm_multi_nxt = 1'b0;
             pre_len_nxt = '0;
             crc_pre_nxt = CRC_INIT;
-          end else if (hdr_is_c != '0 && hdr_is_f == '0) begin
-            // a bad fragment count drops the frame in reassembly once
-            state_nxt = ST_IDLE;
-            cnt_nxt[0] = event_of(CNT_DROP, DROP_SMD, '0);
-            cnt_nxt[1] = event_of(CNT_MM_SMD_ERR, DROP_NONE, '0);
-            close_pre_nxt = asm_busy_r && pre_open_r;
-            close_pre_why_nxt = DROP_SMD;
-            asm_busy_nxt = 1'b0;
           end else if (hdr_is_c != '0) begin
             kind_nxt = K_CONT;
             if (!asm_busy_r) begin
               state_nxt  = ST_IDLE;
               cnt_nxt[0] = event_of(CNT_DROP, DROP_NO_START, '0);
               cnt_nxt[1] = event_of(CNT_MM_ASSY_ERR, DROP_NONE, '0);
-            end else if (hdr_fc_c != asm_fc_r || hdr_frag != asm_frag_r) begin
-              state_nxt = ST_IDLE;
-              cnt_nxt[0] = event_of(CNT_DROP, DROP_FRAG_CNT, '0);
-              cnt_nxt[1] = event_of(CNT_MM_ASSY_ERR, DROP_NONE, '0);
+            end else if (cont_why != DROP_NONE) begin
+              state_nxt  = ST_IDLE;
+              cnt_nxt[0] = event_of(CNT_DROP, cont_why, '0);
+              if (cont_why == DROP_SMD) begin
+                cnt_nxt[1] = event_of(CNT_MM_SMD_ERR, DROP_NONE, '0);
+              end else if (cont_why == DROP_FRAG_CNT) begin
+                cnt_nxt[1] = event_of(CNT_MM_ASSY_ERR, DROP_NONE, '0);
+              end
               close_pre_nxt = pre_open_r;
-              close_pre_why_nxt = DROP_FRAG_CNT;
+              close_pre_why_nxt = cont_why;
               asm_busy_nxt = 1'b0;
             end else begin
               asm_frag_nxt  = asm_frag_r + 2'd1;

@@ -334,6 +334,164 @@
       fail($sformatf("CNT_MM_FRAG_RX %0d", rx_events[CNT_MM_FRAG_RX]));
   endtask
 
+  // HEADER FAULTS
+  // Reassembly state as the specification leaves it, for the expected outcome
+  bit h_asm = 0;
+  int h_fc = 0;
+  int h_frag = 0;
+  int h_fault_at = 0;  // byte of the fault found by header_fault
+
+  // The first fault in byte order among bytes 1 to 7, and at one byte the first row of the
+  // drop table. A /T/ ends the mPacket before its SMD and trailer, so it is a runt.
+  function automatic fl_tsn_drop_e header_fault(input byte unsigned b[8], input bit c[8]);
+    bit cont;
+    cont = 0;
+    for (int i = 1; i <= 7; i++) begin
+      h_fault_at = i;
+      if (c[i]) return (b[i] == XG_TERM) ? DROP_RUNT : DROP_XGMII_ERR;
+      if (i <= 5 && b[i] != XG_PREAMBLE) return DROP_SMD;
+      if (i == 6 && b[i] != XG_PREAMBLE) begin
+        if (smd_index(b[6], SMD_C) < 0 || !cfg.mm_rx_enable) return DROP_SMD;
+        if (!h_asm) return DROP_NO_START;
+        if (smd_index(b[6], SMD_C) != h_fc) return DROP_FRAG_CNT;
+        cont = 1;
+      end
+      if (i == 7 && cont) begin
+        if (smd_index(b[7], FRAG_CNT) < 0) return DROP_SMD;
+        if (smd_index(b[7], FRAG_CNT) != h_frag) return DROP_FRAG_CNT;
+      end
+      if (i == 7 && !cont && b[7] != SMD_E && b[7] != SMD_V && b[7] != SMD_R
+          && !(smd_index(b[7], SMD_S) >= 0 && cfg.mm_rx_enable))
+        return DROP_SMD;
+    end
+    h_fault_at = 8;
+    return DROP_NONE;
+  endfunction
+
+  task automatic put_header(input bit lane4, input byte unsigned b[8], input bit c[8],
+                            input bytes_t data, input logic [31:0] crc);
+    put_idles(11);
+    while (wire_b.size() % 8 != (lane4 ? 4 : 0)) put_idles(1);
+    put(XG_START, 1);
+    for (int i = 1; i <= 7; i++) put(b[i], c[i]);
+    foreach (data[i]) put(data[i], 0);
+    for (int k = 0; k < 4; k++) put(crc[8*k+:8], 0);
+    put(XG_TERM, 1);
+  endtask
+
+  int h_smd_errors = 0;
+  int h_assy_errors = 0;
+
+  // One mPacket with the header given, followed by a good express frame
+  task automatic header_case(input byte unsigned b[8], input bit c[8], input bit lane4);
+    fl_tsn_drop_e why;
+    bytes_t f;
+    bytes_t g;
+    f = random_frame(64);
+    why = header_fault(b, c);
+    put_header(lane4, b, c, f, (b[6] == XG_PREAMBLE && b[7] == SMD_E) ? fcs_of(f) : mcrc_of(f));
+    if (why == DROP_NONE) fail("header case without a fault");
+    want_drops.push_back(why);
+    if (why == DROP_SMD) h_smd_errors++;
+    if (why == DROP_FRAG_CNT || why == DROP_NO_START) h_assy_errors++;
+    // a continuation that reached its frame count takes the frame in reassembly with it
+    if (h_asm && why != DROP_NO_START && (h_fault_at == 7 || why == DROP_FRAG_CNT)) h_asm = 0;
+    g = random_frame(64);
+    put_mpacket(XG_PREAMBLE, SMD_E, g, fcs_of(g));
+    expect_frame(g, 0);
+  endtask
+
+  task automatic open_reassembly(input int fc);
+    bytes_t f;
+    f = random_frame(64);
+    put_mpacket(XG_PREAMBLE, SMD_S[fc], f, mcrc_of(f));
+    if (h_asm) begin
+      want_drops.push_back(DROP_NEW_START);
+      h_assy_errors++;
+    end
+    h_asm  = 1;
+    h_fc   = fc;
+    h_frag = 0;
+  endtask
+
+  task automatic run_rx_header_control();
+    byte unsigned ctrl_chars[4] = '{XG_ERROR, XG_IDLE, XG_START, XG_TERM};
+    byte unsigned b[8];
+    bit c[8];
+    byte unsigned smd;
+    int fc;
+    direct = 1;
+    inject = 1;
+    block_respond_out = 1;
+
+    // a control character in place of each header byte of each kind of mPacket
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int pos = 1; pos <= 7; pos++) begin
+        foreach (ctrl_chars[k]) begin
+          // a second /S/ can only stand in lane 4
+          if (ctrl_chars[k] == XG_START && pos != 4) continue;
+          fc = $urandom % 4;
+          for (int i = 0; i < 8; i++) begin
+            b[i] = XG_PREAMBLE;
+            c[i] = 0;
+          end
+          if (kind == 0) begin
+            b[7] = SMD_E;
+          end else if (kind == 1) begin
+            b[7] = SMD_S[fc];
+          end else begin
+            open_reassembly(fc);
+            b[6] = SMD_C[fc];
+            b[7] = FRAG_CNT[0];
+          end
+          b[pos] = ctrl_chars[k];
+          c[pos] = 1;
+          header_case(b, c, ctrl_chars[k] == XG_START ? 1'b0 : 1'(($urandom % 2)));
+        end
+      end
+    end
+
+    // a data fault and a control character, in either order
+    for (int n = 0; n < 60; n++) begin
+      int bad_at;
+      int ctrl_at;
+      bad_at  = 1 + $urandom % 7;
+      ctrl_at = 1 + $urandom % 7;
+      if (bad_at == ctrl_at) continue;
+      smd = (n % 3 == 2) ? SMD_C[$urandom%4] : SMD_E;
+      if (smd != SMD_E && ($urandom % 2) == 1) open_reassembly($urandom % 4);
+      for (int i = 0; i < 8; i++) begin
+        b[i] = XG_PREAMBLE;
+        c[i] = 0;
+      end
+      if (smd == SMD_E) begin
+        b[7] = SMD_E;
+      end else begin
+        b[6] = smd;
+        b[7] = FRAG_CNT[$urandom%4];
+      end
+      b[bad_at] = 8'h00;
+      b[ctrl_at] = ctrl_chars[$urandom%2];
+      c[ctrl_at] = 1;
+      header_case(b, c, 1'(($urandom % 2)));
+    end
+    send_wire();
+
+    if (direct_exp.size() != 0)
+      fail($sformatf("%0d directed frames not received", direct_exp.size()));
+    if (drop_seq.size() != want_drops.size())
+      fail($sformatf("%0d drops, expected %0d", drop_seq.size(), want_drops.size()));
+    for (int i = 0; i < want_drops.size() && i < drop_seq.size(); i++)
+      if (drop_seq[i] != want_drops[i])
+        fail($sformatf("drop %0d is %s, expected %s", i, drop_seq[i].name(), want_drops[i].name()));
+    if (rx_events[CNT_MM_SMD_ERR] != h_smd_errors)
+      fail($sformatf("CNT_MM_SMD_ERR %0d, expected %0d", rx_events[CNT_MM_SMD_ERR], h_smd_errors));
+    if (rx_events[CNT_MM_ASSY_ERR] != h_assy_errors)
+      fail($sformatf(
+           "CNT_MM_ASSY_ERR %0d, expected %0d", rx_events[CNT_MM_ASSY_ERR], h_assy_errors));
+    $display("header cases: %0d drops, %0d SMD errors", want_drops.size(), h_smd_errors);
+  endtask
+
   // Frames and checks of the traffic before a reset
   task automatic forget_traffic();
     ex_frames   = {};
@@ -723,6 +881,9 @@
 
     end else if (test == "rx_errors") begin
       run_rx_errors();
+
+    end else if (test == "rx_header_control") begin
+      run_rx_header_control();
 
     end else begin
       fail($sformatf("unknown test %s", test));
