@@ -500,14 +500,27 @@ module fl_clock
   assign free_full    = {free_high_d1_r, free_mid_d2_r, free_sub_d3_r};
   assign protocol_cmd = i_step_valid || i_rate_valid || i_load_valid;
 
+  // Cycles since reset, saturating. A check that looks back must not reach into the time
+  // before a reset, which can be as short as two cycles.
+  logic [2:0] since_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_reset_r <= '0;
+    end else if (since_reset_r != '1) begin
+      since_reset_r <= since_reset_r + 1'b1;
+    end
+  end
+
   a_cmd_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) protocol_cmd |-> !$past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) protocol_cmd |->
+    (since_reset_r < 3'd1 || !$past(
       protocol_cmd, 1
-  ) && !$past(
+  )) && (since_reset_r < 3'd2 || !$past(
       protocol_cmd, 2
-  ) && !$past(
+  )) && (since_reset_r < 3'(LOAD_SPACING - 1) || !$past(
       protocol_cmd, LOAD_SPACING - 1
-  ))
+  )))
   else $error("fl_clock: protocol commands closer than four cycles");
 
   a_catchup_alone :
@@ -550,8 +563,9 @@ module fl_clock
   )) || {1'b0, o_cycle} < i_cfg.cluster_len))
   else $error("fl_clock: cycle time or number reached its length");
 
+  // The increment reaches free_full four cycles after period_r
   a_free_increasing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) since_reset_r >= 3'd4 && $past(
       period_r != '0, 4
   ) |-> free_full > $past(
       free_full
