@@ -351,7 +351,10 @@ four consecutive cycles, and none in the cycle after a load is issued. A
 step or load that reaches the clock in cycle k is exact as if applied in
 cycle k: the clock compensates its own pipeline, and its outputs show the
 result no later than cycle k + 4. A load sets the cycle number, the cluster
-time and the cycle time that the clock would have shown in cycle k. The
+time and the cycle time that the clock would have shown in cycle k. That
+cycle time can lie past CYCLE_LEN, for example when a high-integrity node
+integrates on an asynchronous IN of the cycle before, and the clock carries
+it into the cycle number and cluster time by up to two cycle lengths. The
 protocol engine registers the load's cycle time, computed from the
 free-running timer of the cycle before plus one PERIOD, so the loaded cycle
 time may be one 2^-16 ns unit low, because the timer is truncated to that

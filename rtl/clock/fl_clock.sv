@@ -528,14 +528,24 @@ module fl_clock
     rate_catchup_r |-> !i_step_valid && !i_load_valid)
   else $error("fl_clock: rate catch-up met a step or load");
 
+  // A load can lie past the end of its cycle when a node integrates on a point of the cycle
+  // before. The integer stage carries it by up to two cycle lengths, counting the increments
+  // and any software step that enter with it.
+  sum_t load_reach;
+  sum_t len_three;
+
+  assign load_reach = $signed(
+      {4'b0, i_load.ctime[CTIME_W-1:FRAC_W]}
+  ) + inc_whole + adjust_whole + sw_whole + SUM_W'(sub_sum[SUB_W+1:SUB_W]);
+  assign len_three = SUM_W'(len_one) + SUM_W'(len_two);
+
   a_command_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (!i_load_valid || (i_load.ctime[CTIME_W-1:FRAC_W] < i_cfg.cycle_len
-                       && {1'b0, i_load.cycle} < i_cfg.cluster_len))
+    (!i_load_valid || (load_reach < len_three && {1'b0, i_load.cycle} < i_cfg.cluster_len))
     && (!i_step_valid || (i_step[CTIME_W-1] ? -i_step : i_step) < {i_cfg.cycle_len, 16'h0})
     && (!i_sw_step_valid
         || 33'(i_sw_step[31] ? -34'(i_sw_step) : 34'(i_sw_step)) < 33'(i_cfg.cycle_len)))
-  else $error("fl_clock: load outside the cycle or cluster, or a step of a cycle length or more");
+  else $error("fl_clock: load past the carry range or cluster, or a step of a cycle or more");
 
   // Once inside the cycle, the cycle time stays there while the length holds
   // still, and the same goes for the cycle number and the cluster length.
