@@ -675,13 +675,14 @@ module fl_egr_reader
     end
   end
 
+  // MAC rate from the first beat on, in cycles from that beat and beats after it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
       frame_cycles_r <= '0;
       frame_beats_r  <= '0;
-    end else if (tx_on_r) begin
+    end else if (tx_on_r && (!first_pend_r || tx_handshake)) begin
       frame_cycles_r <= frame_cycles_r + 1'b1;
-      frame_beats_r  <= frame_beats_r + 16'(tx_handshake);
+      frame_beats_r  <= frame_beats_r + 16'(tx_handshake && !first_pend_r);
     end
   end
 
@@ -695,8 +696,7 @@ module fl_egr_reader
       out_last_r
   ))
   else $error("fl_egr_reader: egress beat changed while stalled");
-  // The stream may pause inside a frame only after the MAC took beats faster than 10 Gb/s,
-  // that is more than three beats in every eight cycles.
+
   a_rd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rd_valid_r && !i_rd_ready |=> rd_valid_r && $stable(
@@ -704,8 +704,9 @@ module fl_egr_reader
   ))
   else $error("fl_egr_reader: read request changed while waiting");
 
-  // The stream may pause inside a frame only after the MAC took beats faster than 10 Gb/s,
-  // that is more than three beats in every eight cycles.
+  // The stream may pause inside a frame only once the MAC has taken beats faster than
+  // 10 Gb/s since the first beat, that is more than three in every eight cycles. The wait
+  // for the first beat is not counted, because the MAC drains nothing while it holds a start.
   always_comb begin
     reader_fault = '0;
     reader_fault[0] = tx_on_r && !out_valid_r && !first_pend_r
