@@ -123,7 +123,7 @@ Plan review
      - major
      - One level per cycle, first as 15 pipeline stages, then on one bank
        (row K7). Since row K12 two levels a stage: a level of the fixed
-       network is about 0.5 ns at WC in synthesis, against 1.02 ns for a
+       network is about 0.56 ns at WC in synthesis, against 1.02 ns for a
        level of the bank with its partner select.
      - ``compress/tco_min``, ``compress/sort_queue``, ``make synth``
    * - R14
@@ -291,7 +291,8 @@ the specification alone, which gave the other rows.
      - major
      - The transmit MAC takes a first beat only when its wire can begin the
        frame within 3 bytes. BYTE_TIME resets 200 ppm short of 0.8 ns and
-       must not exceed the fastest wire's byte time. G grows to eight
+       must not exceed the fastest wire's byte time nor fall more than
+       400 ppm below the slowest wire's. G grows to eight
        cycles to cover the hold.
      - ``top/line_rate_sustained`` (MAC model with the hold and the deficit
        idle count, testbench timer 25 ppm slow)
@@ -386,7 +387,7 @@ the specification alone, which gave the other rows.
        closed slot in every cycle. Slots that close together enter one a
        cycle, oldest first, and at most one slot opens a cycle, so a record
        finds a slot whenever one is idle or closing, for every P. A closed
-       slot is pending for at most three cycles. Two levels take 1,008 ps
+       slot is pending for at most three cycles. Two levels take 1,125 ps
        at WC in synthesis.
      - ``compress/close_burst``, ``compress/sort_queue``, ``cmp_slots``,
        ``make synth-unit UNIT=compress``

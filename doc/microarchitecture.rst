@@ -85,10 +85,18 @@ entry. A miss carries ``DROP_UNKNOWN_VL`` (entry invalid or tag mismatch) or
 ``DROP_WRONG_PORT`` (entry's ingress port differs from the requester).
 
 The check request is sent at the end of a TT or RC frame that is still alive.
-For TT it checks ``synced`` (``DROP_TT_UNSYNC``) and the active bank's slot
-window ``open <= arr_ctime.ns <= close`` (``DROP_TT_WINDOW``). For RC it runs
-the GCRA policer (``DROP_RC_CONTRACT``). A frame dropped for any other reason
+For TT it checks ``synced`` (``DROP_TT_UNSYNC``) and the slot window
+``open <= arr_ctime.ns <= close`` (``DROP_TT_WINDOW``). For RC it runs the
+GCRA policer (``DROP_RC_CONTRACT``). A frame dropped for any other reason
 sends no check and does not advance its policer.
+
+The request carries ``bank`` and ``synced``, the table bank and the
+synchronization state at the frame's last-beat handshake. The staging FIFO
+stores both with every beat and the parser takes them from the last beat into
+the frame summary. The check reads the slot window and the policer's INCR and
+LIMIT from this bank, and judges ``DROP_TT_UNSYNC`` from this state, rather
+than from those at the grant, because a frame can wait in the FIFOs, for the
+arbiter and behind a table access until after a swap.
 
 Ingress to buffer
 -----------------
@@ -296,11 +304,15 @@ Compression sorter
 ------------------
 
 ``fl_cmp_sorter`` is the 15-level odd-even merge network over 32 offsets,
-pipelined at two levels a stage. An input register and eight stages give 9
-cycles from a close to the sorted points, and a new process can enter every
-cycle. Empty entries are all ones, so they sort last and an idle network
-holds still. Two levels, each a compare and a select, take 1,008 ps at the
-slow corner in synthesis, which leaves room for the wiring.
+pipelined at two levels a stage. An offset is the point's distance from tp1
+in 40 bits of 2^-16 ns. It keeps the full resolution of the points, because
+a coarser offset can put tcc outside s[d] and s[k-1-d]. An input register
+and eight stages give 9 cycles from a close to the sorted points, and a new
+process can enter every cycle. Empty entries are all ones, so they sort last
+and an idle network holds still. Two levels, each a compare and a select,
+take 1,125 ps at the slow corner in synthesis, which leaves room for the
+wiring. The sorter holds 13,275 flop bits (nine stages of 32 offsets with
+their tags), against 4,448 for one bank with a two-entry queue.
 
 A closing slot enters the sorter in its close cycle when no slot is
 pending. Slots that close together stay pending and enter one a cycle,
@@ -337,7 +349,10 @@ four consecutive cycles, and none in the cycle after a load is issued. A
 step or load that reaches the clock in cycle k is exact as if applied in
 cycle k: the clock compensates its own pipeline, and its outputs show the
 result no later than cycle k + 4. A load sets the cycle number, the cluster
-time and the cycle time that the clock would have shown in cycle k. The
+time and the cycle time that the clock would have shown in cycle k. That
+cycle time can lie past CYCLE_LEN, for example when a high-integrity node
+integrates on an asynchronous IN of the cycle before, and the clock carries
+it into the cycle number and cluster time by up to two cycle lengths. The
 protocol engine registers the load's cycle time, computed from the
 free-running timer of the cycle before plus one PERIOD, so the loaded cycle
 time may be one 2^-16 ns unit low, because the timer is truncated to that

@@ -7,8 +7,6 @@ module fl_fwd_check
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
-    input  logic i_bank,
-    input  logic i_synced,
     input  logic i_hold,
     input  logic i_hold_tt,
     input  logic i_hold_rc,
@@ -99,8 +97,8 @@ module fl_fwd_check
     if (grant_valid) begin
       s1_port_r     <= grant_idx;
       s1_cls_r      <= i_chk[grant_idx].cls;
-      s1_synced_r   <= i_synced;
-      s1_bank_r     <= i_bank;
+      s1_synced_r   <= i_chk[grant_idx].synced;
+      s1_bank_r     <= i_chk[grant_idx].bank;
       s1_slot_r     <= i_chk[grant_idx].slot;
       s1_policer_r  <= i_chk[grant_idx].policer;
       s1_cycle_ns_r <= i_chk[grant_idx].arr_ctime[CTIME_W-1:FRAC_W];
