@@ -403,7 +403,7 @@ the specification alone, which gave the other rows.
      - The close margin is 96 ns instead of 64 ns. It covers the release of
        a full permanence queue and the seven cycles to compression, 39
        cycles at a PERIOD of up to 2.4 ns. An assertion in ``fl_compress``
-       reports a record that comes after a probe past its window end.
+       reports a record that reaches it after a probe 352 ns past its tp.
      - ``compress/perm_burst``
 
 Review of the schedule catch-up
