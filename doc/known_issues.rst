@@ -33,6 +33,16 @@ Failing tests and missed cover points
      - The staging FIFO is sized for the MAC contract, so it fills only
        if a MAC breaks the inter-frame gap, which the MAC model never
        does.
+   * - ``top/hi_forward_recovery``
+     - The requirement asks a high-integrity node with an arbitrary
+       correction fault to regain precision within the next cycle. After a
+       forward fault above PI written after the correction point of cycle
+       n, the node's IN of cycle n + 1 lies past its own correction point,
+       so it is still off by the fault at the end of cycle n + 1 and integrates on that
+       IN only at the correction point of cycle n + 2. The core and the
+       synchronizer model agree on this, and the interface specification
+       says that two correction points may be needed. The test keeps the
+       requirement and fails on it.
 
 Missed targets and features not yet built
 -----------------------------------------

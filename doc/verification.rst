@@ -418,6 +418,68 @@ fails: no port starts a frame in the 1,061 cycles from the gain to 2,000 ns
 before the next instant, and the frames of slots 68 and 255 are aged. The
 test takes about 11 CPU-s, most of it in the 8,192 table writes.
 
+Synchronization engine at the top level
+---------------------------------------
+
+The tests in ``dv/tb/fl_tb_tests_sync.sv`` run the synchronizer model
+(``fl_sync_model``) beside the core. ``dv/tb/fl_tb_sync.c`` queues the
+model's events for the testbench, and every register the engine reads is
+copied into the model when a test starts. A PCF is placed on its permanence
+point to 2^-16 ns: its TC is written once the core has taken its first
+beat, from the arrival stamp of that cycle. The model receives the same
+frame with the same arrival. Engine PCFs are taken at a sink on the
+PCF_PORTS port, and the dispatch point of each is its start stamp less its
+TC plus STATIC_DELAY.
+
+Our stamps count the timer from the release of reset, and the core's timer
+starts four cycles later. A difference of two stamps is therefore exact up
+to one unit of 2^-16 ns, which ``cm_fine_offsets`` allows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - stimulus and check
+   * - ``cm_slot_close``
+     - CM, f = 2, eight rounds. Four processes of 17 to 20 points, opened
+       within 1 ns by SM bits 0 to 3, get a point in every window and close
+       together. INs of four new keys then become permanent 1 ns apart from
+       0 to 100 ns after the last close. Every compressed IN the model sends
+       must leave at its dispatch point (within 2^-7 ns, the fine check is
+       the next test), and NO_PROCESS and PQ_FULL must match the model. The
+       plan keeps at most 28 records in the permanence queue.
+   * - ``cm_fine_offsets``
+     - CM, f = 1, 32 rounds with P and Tco drawn anew. Three INs become
+       permanent at tp1, tp1 + a and tp1 + b, with a off the 2^-8 ns grid,
+       so the compressed IN is due at tp1 + 2P + Tco + a to 2^-16 ns.
+   * - ``short_reset``
+     - Resets of 2, 3 and 4 edges, twice each, after traffic and a software
+       step, with an ID read in the first cycle after reset. The 24 samples
+       of ``o_sync_time`` after reset must read floor((c - 7) x PERIOD),
+       and initialization, registers and the frames that follow are
+       checked as usual.
+   * - ``hi_forward_step``
+     - High-integrity SC, cluster lengths 1, 1 and 4, two rounds each. The
+       testbench plays the CM, whose IN of three bits is permanent at TS of
+       every cycle. A software step of PI + 20 to 3,000 ns is written 200
+       to 1,000 ns into cycle n. The node must stay synchronized (STATUS
+       against the model in every cycle) and be back on its phase before
+       the step, within 2 ns, at the end of cycle n + 1.
+   * - ``hi_forward_recovery``
+     - As above with a fault of 1,100 to 3,000 ns written 400 to 700 ns
+       after the correction point of cycle n. It measures the worst offset
+       after the correction point of cycle n + 1 and the cycle of recovery,
+       and fails when the offset is above PI.
+
+In the client tests ``o_sync_time`` at an edge is compared with the model's
+clock of three cycles earlier, within the 4 ns of the interface
+specification, except within a step's landing window. After every
+integration the core's clock runs one period (2.35 ns) ahead of the
+model's, which is within the period that the specification leaves open, so
+the tests measure the node's return against its own offset before the
+fault.
+
 Simulation cost
 ---------------
 
