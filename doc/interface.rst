@@ -565,8 +565,10 @@ the step of an SM or SC lands up to 320 ns after the correction point (the
 
 An SM does not send its IN when the dispatch point passed more than 256 ns
 before the engine could act on it (for example after a load). A forward
-clock fault larger than Π moves the node's IN past the correction point, so
-a high-integrity node may need two correction points to recover from it. A
+clock fault larger than Π that comes after a correction point moves the
+cluster's IN of the next cycle past the node's next correction point, so a
+high-integrity node stays off by the fault through the next cycle and
+recovers at the correction point after it. A
 CM holds at most eight compressed PCFs waiting for their compression point.
 
 States

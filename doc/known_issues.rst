@@ -53,6 +53,15 @@ Missed targets and features not yet built
 
    * - item
      - state
+   * - high-integrity recovery from a forward fault
+     - Missed. A high-integrity node regains precision within the next
+       cycle after a backward correction fault and after a forward one
+       written early in a cycle (``top/hi_forward_step``), but a forward
+       fault larger than PI written after a correction point takes two
+       correction points. In ``top/hi_forward_recovery`` (``make test``)
+       the node stayed off by the fault until the correction point of
+       cycle n + 2, 2,640.5 ns at worst with PI 300 ns on seed 1. The
+       cluster experiments inject backward faults only.
    * - CI time
      - ``.ci/run`` of this landing passed in 4,584 s (76 minutes) pinned to
        2 cores with every other job kept off them, inside CI's limit but
