@@ -33,6 +33,16 @@ Failing tests and missed cover points
      - The staging FIFO is sized for the MAC contract, so it fills only
        if a MAC breaks the inter-frame gap, which the MAC model never
        does.
+   * - ``top/hi_forward_recovery``
+     - The requirement asks a high-integrity node with an arbitrary
+       correction fault to regain precision within the next cycle. After a
+       forward fault above PI written after the correction point of cycle
+       n, the node's IN of cycle n + 1 lies past its own correction point,
+       so it is still off by the fault at the end of cycle n + 1 and integrates on that
+       IN only at the correction point of cycle n + 2. The core and the
+       synchronizer model agree on this, and the interface specification
+       says that two correction points may be needed. The test keeps the
+       requirement and fails on it.
 
 Missed targets and features not yet built
 -----------------------------------------
@@ -43,6 +53,15 @@ Missed targets and features not yet built
 
    * - item
      - state
+   * - high-integrity recovery from a forward fault
+     - Missed. A high-integrity node regains precision within the next
+       cycle after a backward correction fault and after a forward one
+       written early in a cycle (``top/hi_forward_step``), but a forward
+       fault larger than PI written after a correction point takes two
+       correction points. In ``top/hi_forward_recovery`` (``make test``)
+       the node stayed off by the fault until the correction point of
+       cycle n + 2, 2,640.5 ns at worst with PI 300 ns on seed 1. The
+       cluster experiments inject backward faults only.
    * - CI time
      - ``.ci/run`` of this landing passed in 4,584 s (76 minutes) pinned to
        2 cores with every other job kept off them, inside CI's limit but
