@@ -418,6 +418,36 @@ fails: no port starts a frame in the 1,061 cycles from the gain to 2,000 ns
 before the next instant, and the frames of slots 68 and 255 are aged. The
 test takes about 11 CPU-s, most of it in the 8,192 table writes.
 
+Bank swaps at the last beat
+---------------------------
+
+``top/tt_window_swap`` and ``top/policer_swap`` check that a frame takes its
+TT window or its policer's INCR and LIMIT from the bank that is active when
+its last beat is taken. Each swap is requested 2,000 to 3,000 ns into
+cycle 0 of a cluster cycle (CYCLE_LEN 6,000 ns, CLUSTER_LEN 2), and every
+port offers one frame whose last beat is taken k cycles before or after the
+swap, k from -20 to 20 (-16 to 8 for the policers). The test places the
+beats itself in the MAC model's crossing FIFO, no slower than the line and
+within 32 beats of catch-up, so the last-beat handshake falls on the
+planned cycle.
+
+The switch model swaps when cycles x PERIOD reaches the boundary, a few
+cycles before STATUS shows the new bank (the core's timer alone starts four
+cycles after reset). We therefore read STATUS on every other cycle across three swaps without
+traffic, one parity after the other, and move the model's synchronized
+clock back (``fsm_engine_step``) so that it swaps in the first cycle that
+shows the new bank. The bank at a last beat is then the bank that a STATUS
+read ending at the same rising edge returns. Every later swap is read again
+and must change in that cycle.
+
+The expected fate is computed in the test from the bank at the last beat
+(the window, or the cell-rate algorithm on the arrivals), compared with the
+model's, and checked against the frames each egress port sends and the
+per-port drop counters. The tests print the k of every case that went
+wrong. ``top/egress_burst_ready`` holds ``i_tx_tready`` low on every port
+while 56 frames, each to all eight ports, collect in the buffer, then raises
+it on all eight in the same cycle and keeps it high.
+
 Simulation cost
 ---------------
 

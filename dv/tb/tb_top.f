@@ -6,5 +6,6 @@ dv/tb/fl_tb_tests_regs.sv
 dv/tb/fl_tb_tests_cover.sv
 dv/tb/fl_tb_tests_sign.sv
 dv/tb/fl_tb_tests_carry.sv
+dv/tb/fl_tb_tests_bank.sv
 dv/tb/fl_tb_backdoor.sv
 dv/tb/tb_top.sv

@@ -1,6 +1,7 @@
 module tb_top;
   import fl_tb_pkg::*;
   import fl_tb_tests_carry_pkg::*;
+  import fl_tb_tests_bank_pkg::*;
 
   logic core_clk = 1'b0;
   logic line_clk = 1'b0;
@@ -48,7 +49,7 @@ module tb_top;
   );
 
   // TESTBENCH
-  fl_tests_carry env;
+  fl_tests_bank env;
 
   always @(negedge core_clk) if (env != null) env.tick();
 
