@@ -136,6 +136,10 @@ checks. Seeds are fixed by the runner.
        wrong fragment and frame counts, a new start, /E/ in a continuation,
        an unknown fragment count, express frames between fragments, an
        oversize reassembly, continuations with no start
+   * - ``preamble_control``
+     - /E/ or /I/ in place of each of the six preamble bytes 0x55 and a
+       second /S/ in lane 4, before SMD-E and a good 64-byte frame: one
+       XGMII_ERR drop each, and no SMD drop or MM_SMD_ERR
    * - ``rx_preempted``, ``rx_preempted_short``
      - preempted input frames in two to four fragments with express frames
        between, fragments of at least 64 bytes, and of any size
@@ -253,6 +257,9 @@ Engineering notes
 - The /E/ error is placed on a byte whose value is 0xFE, so that the FCS is
   good whether the core's CRC takes the error lane's value or not, and only
   XGMII_ERR can apply.
+- In the receiver model a control character other than /T/ and /E/ ends the
+  mPacket at its own byte with XGMII_ERR. RUNT is decided only at a /T/, so
+  it does not compete there.
 - A test that reads a counter while traffic runs would depend on the
   counter pipeline, so counters are read only after the traffic drains.
 - Gate checks take the network time of the rising edge at which the PCS

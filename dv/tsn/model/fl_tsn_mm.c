@@ -72,8 +72,12 @@ static void fault_at(fault_t *f, int pos, int reason) {
   }
 }
 
-static void rx_packet_end(tsn_rx_t *rx, int64_t cycle, int aborted) {
+/* How an mPacket ended: at its /T/, cut by a fault ordered set, or at a control character */
+enum { END_TERM, END_FAULT, END_CTRL };
+
+static void rx_packet_end(tsn_rx_t *rx, int64_t cycle, int end) {
   const uint8_t *p = rx->bytes;
+  int aborted = end == END_FAULT;
   int n = rx->length;
   tsn_mpacket_t mp;
   fault_t fault = {-1, 0};
@@ -114,7 +118,8 @@ static void rx_packet_end(tsn_rx_t *rx, int64_t cycle, int aborted) {
   /* faults in byte order */
   if (rx->bad_ctrl) fault_at(&fault, rx->err_pos, R_XGMII);
   if (aborted) fault_at(&fault, n, R_LINK_FAULT);
-  if (n < 7 && !aborted) fault_at(&fault, n, R_RUNT);
+  /* RUNT is decided at the /T/, so a control character that ends the mPacket is XGMII_ERR */
+  if (n < 7 && end == END_TERM) fault_at(&fault, n, R_RUNT);
   if (n >= 7 && kind == MP_BAD) fault_at(&fault, 6, R_SMD);
   if (pre && !rx->pmac_enable) fault_at(&fault, kind == MP_CONT ? 5 : 6, R_SMD);
   if (kind == MP_CONT && rx->pmac_enable) {
@@ -278,7 +283,7 @@ void tsn_rx_word(tsn_rx_t *rx, uint64_t data, uint8_t ctrl, int64_t cycle) {
         !c[lane + 2] && !c[lane + 3] && d[lane + 1] == 0 && d[lane + 2] == 0 &&
         (d[lane + 3] == 1 || d[lane + 3] == 2)) {
       int code = d[lane + 3] == 1 ? LINK_LOCAL : LINK_REMOTE;
-      if (rx->in_packet) rx_packet_end(rx, cycle, 1);
+      if (rx->in_packet) rx_packet_end(rx, cycle, END_FAULT);
       if (rx->skip_to_end) rx->skip_to_end = 0;
       if (rx->link != code) rx_fault_start(rx, code);
       fault = 1;
@@ -320,7 +325,7 @@ void tsn_rx_word(tsn_rx_t *rx, uint64_t data, uint8_t ctrl, int64_t cycle) {
       if (rx->length < TSN_MAX_BYTES + 32) rx->bytes[rx->length] = d[lane];
       rx->length++;
     } else if (d[lane] == XG_TERM) {
-      rx_packet_end(rx, cycle, 0);
+      rx_packet_end(rx, cycle, END_TERM);
       rx->gap = 1;
     } else if (d[lane] == XG_ERROR) {
       /* the lane keeps its place, so the byte count and the CRC see the error value */
@@ -331,7 +336,7 @@ void tsn_rx_word(tsn_rx_t *rx, uint64_t data, uint8_t ctrl, int64_t cycle) {
     } else {
       if (!rx->bad_ctrl) rx->err_pos = rx->length;
       rx->bad_ctrl = 1;
-      rx_packet_end(rx, cycle, 0);
+      rx_packet_end(rx, cycle, END_CTRL);
       rx->gap = 1;
     }
   }
@@ -365,6 +370,7 @@ tsn_txmp_t *tsn_tx_push(tsn_tx_t *tx) {
   mp->smd_override = -1;
   mp->frag_override = -1;
   mp->error_at = -1;
+  mp->pre_ctrl_at = -1;
   mp->cut_at = -1;
   mp->tag = -1;
   return mp;
@@ -376,6 +382,14 @@ static void lanes_put(tsn_tx_t *tx, uint8_t data, int ctrl) {
   tx->lane_len++;
 }
 
+/* Preamble byte n (the /S/ is byte 0) */
+static void pre_put(tsn_tx_t *tx, const tsn_txmp_t *mp, int n) {
+  if (n == mp->pre_ctrl_at)
+    lanes_put(tx, (uint8_t)mp->pre_ctrl, 1);
+  else
+    lanes_put(tx, 0x55, 0);
+}
+
 /* Lays out an mPacket as lanes, from /S/ to /T/ */
 static void tx_layout(tsn_tx_t *tx, const tsn_txmp_t *mp) {
   int i;
@@ -384,7 +398,7 @@ static void tx_layout(tsn_tx_t *tx, const tsn_txmp_t *mp) {
   tx->lane_pos = 0;
   lanes_put(tx, XG_START, 1);
   if (mp->kind == MP_CONT) {
-    for (i = 0; i < 5; i++) lanes_put(tx, 0x55, 0);
+    for (i = 0; i < 5; i++) pre_put(tx, mp, i + 1);
     lanes_put(tx, mp->smd_override >= 0 ? (uint8_t)mp->smd_override : tsn_smd_c[mp->frame_count & 3], 0);
     lanes_put(tx, mp->frag_override >= 0 ? (uint8_t)mp->frag_override
                                          : tsn_frag_code[mp->frag_count & 3], 0);
@@ -394,7 +408,7 @@ static void tx_layout(tsn_tx_t *tx, const tsn_txmp_t *mp) {
     if (mp->kind == MP_VERIFY) smd = SMD_V;
     if (mp->kind == MP_RESPOND) smd = SMD_R;
     if (mp->smd_override >= 0) smd = (uint8_t)mp->smd_override;
-    for (i = 0; i < 6; i++) lanes_put(tx, 0x55, 0);
+    for (i = 0; i < 6; i++) pre_put(tx, mp, i + 1);
     lanes_put(tx, smd, 0);
   }
   tsn_put_fcs(crc, mp->crc);

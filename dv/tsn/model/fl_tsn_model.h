@@ -155,6 +155,8 @@ typedef struct {
   int smd_override;  /* >= 0: sent as the SMD */
   int frag_override; /* >= 0: sent as the fragment count byte */
   int error_at;      /* >= 0: /E/ in place of data byte */
+  int pre_ctrl_at;   /* 1 to 6: control character pre_ctrl in place of that preamble byte */
+  int pre_ctrl;
   int cut_at;        /* >= 0: the mPacket stops after this many data bytes */
   int cut_fault;     /* after the cut: 1 local fault, 2 remote fault, else /E/ /T/ */
   int tag;           /* owner's reference, returned when the mPacket leaves */

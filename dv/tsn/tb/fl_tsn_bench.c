@@ -629,6 +629,10 @@ void tb_inject(int port, int kind, int param) {
       break;
     case INJ_FRAME_COUNT: mp->frame_count = (mp->frame_count + param) & 3; break;
     case INJ_FRAG_COUNT: mp->frag_count = (mp->frag_count + param) & 3; break;
+    case INJ_PREAMBLE:
+      mp->pre_ctrl_at = param & 7;
+      mp->pre_ctrl = (param >> 8) & 0xFF;
+      break;
   }
 }
 

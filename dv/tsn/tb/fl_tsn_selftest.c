@@ -223,6 +223,17 @@ int tb_selftest(void) {
   mp->cut_at = 90;
   loop_run(&tx, &rx, 8);
   loop_check(rx.drops[R_XGMII] == drops_before[R_XGMII] + 3, "frame ended by /E/ /T/");
+
+  for (i = 0; i < 3; i++) {
+    mp = loop_push(&tx, MP_EXPRESS, other, 80, 0, 80, 0, 0);
+    mp->pre_ctrl_at = 2 + i;
+    mp->pre_ctrl = i == 0 ? XG_ERROR : i == 1 ? XG_IDLE : XG_START;
+  }
+  loop_run(&tx, &rx, 0);
+  loop_check(rx.drops[R_XGMII] == drops_before[R_XGMII] + 6 &&
+                 rx.drops[R_SMD] == drops_before[R_SMD] + 1 &&
+                 rx.drops[R_RUNT] == drops_before[R_RUNT] + 1,
+             "control characters in the preamble");
   loop_check(rx.drops_alt == 0, "every drop has one reason");
 
   /* verify and respond */

@@ -192,6 +192,7 @@ package fl_tsn_tb_pkg;
   localparam int INJ_CUT_FAULT = 6;
   localparam int INJ_FRAME_COUNT = 7;
   localparam int INJ_FRAG_COUNT = 8;
+  localparam int INJ_PREAMBLE = 9;
 
   // model port fields
   localparam int PF_ENABLE = 0;

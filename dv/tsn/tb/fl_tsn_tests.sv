@@ -142,6 +142,7 @@ package fl_tsn_tests_pkg;
         "fdb_delete_traffic": t_fdb_delete_traffic();
         "rx_errors": t_rx_errors();
         "rx_errors_reassembly": t_rx_errors_reassembly();
+        "preamble_control": t_preamble_control();
         "rx_preempted": t_rx_preempted(64);
         "rx_preempted_short": t_rx_preempted(1);
         "rx_pmac_off": t_rx_pmac_off();
@@ -530,6 +531,66 @@ package fl_tsn_tests_pkg;
           endcase
           send(p, frame(p, random_len(), station(d)));
         end
+      end
+      finish_traffic();
+    endtask
+
+    // A control character in place of one of the six 0x55 of an express mPacket, /S/ in lane 0.
+    // The fault is at that byte, ahead of the SMD, so only XGMII_ERR may count. Each mPacket
+    // starts from idle, which puts its /S/ in lane 0. The second /S/ goes in lane 4, the only
+    // other lane a start may take.
+    task automatic t_preamble_control();
+      int chars[3] = '{8'hFE, 8'h07, 8'hFB};
+      string names[3] = '{"/E/", "/I/", "/S/"};
+      int p = 2;
+      int d = 5;
+      int xgmii;
+      int smd;
+      int smd_err;
+      int frames;
+      start();
+      basic_setup();
+      rd("DROP", p, 5, xgmii);
+      rd("DROP", p, 6, smd);
+      rd("MM_SMD_ERR", p, 0, smd_err);
+      rd("RX_FRAMES", p, 0, frames);
+      for (int round = 0; round < 18; round++) begin
+        int kind = round % 3;
+        int at = kind == 2 ? 4 : 1 + round / 3;
+        int bad = frame(p, 64, station(d));
+        int good = frame(p, random_len(), station(d));
+        int value;
+        string what = $sformatf("%s in place of preamble byte %0d", names[kind], at);
+
+        while (!tb_sent_all()) wait_cycles(8);
+        wait_cycles($urandom_range(8, 20));
+        tb_send_express(p, bad);
+        tb_inject(p, INJ_PREAMBLE, (chars[kind] << 8) | at);
+        send(p, good);
+        drain(20000, 100);
+        xgmii++;
+        frames++;
+
+        // spec first, then the model against it
+        rd("DROP", p, 5, value);
+        if (value != xgmii)
+          error($sformatf("%s: DROP(XGMII_ERR) %0d, expected %0d", what, value, xgmii));
+        rd("DROP", p, 6, value);
+        if (value != smd) error($sformatf("%s: DROP(SMD) %0d, expected %0d", what, value, smd));
+        rd("MM_SMD_ERR", p, 0, value);
+        if (value != smd_err)
+          error($sformatf("%s: MM_SMD_ERR %0d, expected %0d", what, value, smd_err));
+        rd("RX_FRAMES", p, 0, value);
+        if (value != frames)
+          error($sformatf("%s: RX_FRAMES %0d, expected %0d", what, value, frames));
+        if (tb_expect(p, EX_DROP + 5) != xgmii || tb_expect(p, EX_DROP + 6) != smd ||
+            tb_expect(p, EX_MM + 2) != smd_err || tb_expect(p, EX_RX_FRAMES) != frames)
+          error($sformatf("%s: model counts XGMII_ERR %0d, SMD %0d, MM_SMD_ERR %0d, RX_FRAMES %0d",
+                          what, tb_expect(p, EX_DROP + 5), tb_expect(p, EX_DROP + 6),
+                          tb_expect(p, EX_MM + 2), tb_expect(p, EX_RX_FRAMES)));
+        if (tb_frame_model(bad) >= 0) error($sformatf("%s: the model received the frame", what));
+        if (!((tb_frame_delivered(good) >> d) & 1))
+          error($sformatf("the frame after the %s never left", what));
       end
       finish_traffic();
     endtask
