@@ -649,7 +649,7 @@ Registers
 
 The APB4 port decodes 18 address bits. Registers are 32 bits wide at
 word-aligned addresses. Plain registers answer in the access phase with no
-wait state. A write honours ``i_pstrb`` on read-write registers and
+wait state, with the value they held in the setup phase. A write honours ``i_pstrb`` on read-write registers and
 IRQ_STATUS. An access
 to an address that is not mapped or not word-aligned, and a write to a
 read-only register, answer with ``o_pslverr``. Writes that clear a per-port
