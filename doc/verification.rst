@@ -433,12 +433,15 @@ planned cycle.
 
 The switch model swaps when cycles x PERIOD reaches the boundary, a few
 cycles before STATUS shows the new bank (the core's timer alone starts four
-cycles after reset). We therefore read STATUS on every other cycle across three swaps without
-traffic, one parity after the other, and move the model's synchronized
-clock back (``fsm_engine_step``) so that it swaps in the first cycle that
-shows the new bank. The bank at a last beat is then the bank that a STATUS
-read ending at the same rising edge returns. Every later swap is read again
-and must change in that cycle.
+cycles after reset). A TIME_LO read returns ``o_sync_time`` of the rising
+edge that begins its access phase, one cycle before the read ends, which
+the test measures, and we take STATUS to be sampled at the same edge. We
+read STATUS at every
+other edge across three swaps without traffic, one parity after the other,
+and move the model's synchronized clock back (``fsm_engine_step``) so that
+it swaps at the first edge at which STATUS shows the new bank. The bank at
+a last beat is then the bank that STATUS shows at the edge of the handshake.
+Every later swap is read again and must change at that edge.
 
 The expected fate is computed in the test from the bank at the last beat
 (the window, or the cell-rate algorithm on the arrivals), compared with the

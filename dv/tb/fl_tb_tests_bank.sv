@@ -17,6 +17,9 @@ package fl_tb_tests_bank_pkg;
     int     swap_lag = -1;  // cycles from the model's boundary to ACTIVE_BANK changing
     longint swap_lag_lo;
     longint swap_lag_hi;
+    int     read_lag = -1;  // cycles from the edge a register read samples to its end
+    longint sync_seen[64];  // o_sync_time by cycle
+    bit     sync_watch;
     int     missed[2][$];  // k of the cases that went wrong, by old bank
 
     function new(virtual fl_core_if core, virtual fl_apb_if apbif);
@@ -83,21 +86,51 @@ package fl_tb_tests_bank_pkg;
       at = cycle_at(fsm_swap_due());
     endtask
 
-    // STATUS reads that end on every other cycle from at - 24 + parity to at + 24 + parity
+    task automatic record_sync();
+      while (sync_watch) begin
+        sync_seen[core.cycle % 64] = longint'(core.s_sync_time);
+        wait_cycles(1);
+      end
+    endtask
+
+    // A TIME_LO read returns o_sync_time as one rising edge saw it, which is the edge at
+    // which a register read samples the core
+    task automatic find_read_lag();
+      sync_watch = 1;
+      fork
+        record_sync();
+      join_none
+      wait_cycles(8);
+      for (int i = 0; i < 4; i++) begin
+        int lo;
+        int lag = -1;
+        read_raw(fl_pkg::REG_TIME_LO, lo);
+        for (int d = 7; d >= 0; d--) if (sync_seen[(core.cycle - d) % 64][31:0] == lo) lag = d;
+        if (lag < 0 || (read_lag >= 0 && lag != read_lag))
+          error($sformatf("TIME_LO 0x%08h matches o_sync_time %0d cycles before the end of the read",
+                          lo, lag));
+        read_lag = lag;
+        wait_cycles(i + 1);
+      end
+      sync_watch = 0;
+    endtask
+
+    // STATUS reads that sample the core on every other edge from at - 24 + parity to
+    // at + 24 + parity, and the last edge with the old bank and the first with the new
     task automatic watch_bank(longint at, int parity, int old_bank, output longint last_old,
                               output longint first_new);
       int value;
       last_old = -1;
       first_new = -1;
-      wait_until(at - 26 + parity);
+      wait_until(at - 26 + parity + read_lag);
       repeat (25) begin
         read_raw(fl_pkg::REG_STATUS, value);
         if (value[7] == old_bank[0]) begin
           if (first_new >= 0)
             error($sformatf("ACTIVE_BANK back to %0d at cycle %0d after the swap", old_bank,
-                            core.cycle));
-          last_old = core.cycle;
-        end else if (first_new < 0) first_new = core.cycle;
+                            core.cycle - read_lag));
+          last_old = core.cycle - read_lag;
+        end else if (first_new < 0) first_new = core.cycle - read_lag;
       end
       fsm_advance(core.cycle);
       if (first_new < 0)
@@ -118,12 +151,14 @@ package fl_tb_tests_bank_pkg;
     endtask
 
     // The model takes a swap at the cluster-cycle boundary on cycles x PERIOD, which runs a
-    // few cycles ahead of the core's own clock. Its clock is moved back so that it swaps in
-    // the cycle in which STATUS first shows the new bank, found by three swaps read on both
-    // cycle parities. The o_sync_time check then learns its offset again.
+    // few cycles ahead of the core's own clock. Its clock is moved back so that it swaps at
+    // the first edge at which STATUS shows the new bank, found by three swaps read on both
+    // edge parities. The o_sync_time check then learns its offset again.
     task automatic align_swap(longint cluster);
       longint at;
       longint step;
+      find_read_lag();
+      if (read_lag < 0) return;
       swap_lag_lo = -100;
       swap_lag_hi = 100;
       for (int i = 0; i < 3; i++) swap_probe(cluster, i % 2);
@@ -137,11 +172,11 @@ package fl_tb_tests_bank_pkg;
       step = fsm_sync_ns(at) - fsm_sync_ns(at + swap_lag);
       fsm_engine_step(core.cycle, step);
       time_offset_known = 0;
-      $display("ACTIVE_BANK changes %0d cycles after the model's boundary, model clock moved %0d ns",
-               swap_lag, step);
+      $display("reads sample %0d before their end, ACTIVE_BANK changes %0d after the boundary, model moved %0d ns",
+               read_lag, swap_lag, step);
     endtask
 
-    // Bank at the last beat, from the boundary cycle and the STATUS reads around it
+    // Bank at the edge of the last beat, from the swap edge that STATUS shows
     function int bank_at(longint at, int old_bank, longint last_cycle);
       return last_cycle >= at ? 1 - old_bank : old_bank;
     endfunction
@@ -161,7 +196,7 @@ package fl_tb_tests_bank_pkg;
       return name;
     endfunction
 
-    // STATUS must show the old bank before the cycle at and the new one from it
+    // STATUS must show the old bank before the edge at and the new one from it
     function void check_bank(int old_bank, longint at, longint last_old, longint first_new);
       if (last_old < at && first_new >= at && first_new - last_old == 2) return;
       error($sformatf("%s: STATUS shows the old bank at cycle %0d and the new at %0d, swap expected at %0d",
