@@ -280,7 +280,9 @@ frame dropped at ingress returns its cells at once. A copy sent or dropped at
 egress puts a release into its port's release queue (512 entries), and the
 buffer manager takes one release a cycle from the ports in turn. A copy
 counts as sent once its last row has been read from the buffer, which can be
-before the MAC takes its last beat. The cells
+before the MAC takes its last beat. A port reads at most the first cell of a
+frame before the MAC takes its first beat, so a frame of one cell can count
+as sent while the MAC still holds it. The cells
 of a frame aged at a cluster-cycle boundary therefore return up to about
 2,048 cycles after it when every slot of every port ages at once, and 13
 cycles later for each per-link counter access made meanwhile.

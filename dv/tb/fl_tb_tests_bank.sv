@@ -467,6 +467,7 @@ package fl_tb_tests_bank_pkg;
       link_up();
       for (int round = 0; round < ROUNDS; round++) begin
         int cells = 0;
+        int one_cell = 0;  // frames a port may read whole while the MAC holds them
         int value;
         tx_mode(TX_STALL);
         for (int i = 0; i < FRAMES; i++)
@@ -474,12 +475,22 @@ package fl_tb_tests_bank_pkg;
             int len = $urandom_range(7) == 0 ? $urandom_range(1513, 60) : 1514;
             send(frame(p, 'hBC0 + p, len));
             cells += (len + 255) / 256;
+            if (len <= 256) one_cell++;
           end
         wait_quiet_ingress();
         read_raw(fl_pkg::REG_FREE_CELLS, value);
-        if (value != 512 - cells || fsm_free_cells() != 512 - cells)
-          error($sformatf("round %0d: FREE_CELLS %0d with %0d cells held, model %0d", round, value,
-                          cells, fsm_free_cells()));
+        if (fsm_free_cells() != 512 - cells)
+          error($sformatf("round %0d: model holds %0d free cells with %0d cells held", round,
+                          fsm_free_cells(), cells));
+        // A copy counts as sent once its last row is read, and a port reads at most the
+        // first cell of a frame before the MAC takes a beat of it. So one-cell frames may
+        // already be free.
+        if (value < 512 - cells || value > 512 - cells + one_cell)
+          error($sformatf("round %0d: FREE_CELLS %0d with %0d cells held, %0d of them in one-cell frames",
+                          round, value, cells, one_cell));
+        else if (value != 512 - cells)
+          $display("round %0d: FREE_CELLS %0d, %0d one-cell frames read ahead of the MAC", round,
+                   value, value - (512 - cells));
         wait_cycles($urandom_range(40));
         tx_mode(TX_CORE);
         wait_drained(200000);
