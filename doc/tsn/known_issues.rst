@@ -118,6 +118,13 @@ Weaknesses
        delay at the buffer's worst read waits, which a frame seldom meets,
        so windows must be sized well above their frames' wire time. A class
        whose windows are sized by the mPacket alone never sends.
+   * - second start in a lane-4 preamble
+     - When an mPacket starts in lane 4, a second /S/ in place of a
+       preamble byte falls in lane 0 of the next word, and the receive
+       aligner restarts on it. The frame is then counted as an SMD fault of
+       a new mPacket rather than as XGMII_ERR. ``tsn_top/preamble_control``
+       and ``tsn_mac/rx_header_control`` send a second /S/ only after a
+       lane-0 start.
    * - express guard band and addFragSize
      - The guard band of an express class adds 150 bytes for the rest of a
        preemptable fragment that cannot be cut, which is the worst case at
