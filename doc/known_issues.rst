@@ -63,16 +63,16 @@ Missed targets and features not yet built
        cycle n + 2, 2,640.5 ns at worst with PI 300 ns on seed 1. The
        cluster experiments inject backward faults only.
    * - CI time
-     - ``.ci/run`` of this landing passed in 4,584 s (76 minutes) pinned to
-       2 cores with every other job kept off them, inside CI's limit but
-       past the aim of 30 minutes, which only a machine with more cores
-       meets. No run was made on an idle 8-core machine in this landing.
+     - ``.ci/run`` of the release commit passed in 3,067 s (51 minutes)
+       pinned to 2 cores with every other job kept off them, inside CI's
+       limit but past the aim of 30 minutes, which only a machine with more
+       cores meets.
    * - hold before placement
-     - ``make synth`` of the whole design (commit 4c3237b, this landing's
-       RTL but for the egress pacing) meets 425 MHz at WC (+535.7 ps), but
-       its hold check at BC with the ideal clock is -1.7 ps on a path into
-       an egress release-queue register file. Hold is repaired after clock
-       tree synthesis, which no layout has reached for egress.
+     - ``make synth`` of the whole design (the release's RTL) meets 425 MHz
+       at WC (+381.3 ps), but its hold check at BC with the ideal clock is
+       -1.7 ps on a path into an egress release-queue register file. Hold
+       is repaired after clock tree synthesis, which no layout has reached
+       for egress.
    * - coverage of the cluster tests
      - ``make coverage`` merges the unit and top-level suites. The cluster
        bench is built without coverage in CI. ``CLUSTER_COVERAGE=1``
@@ -107,33 +107,24 @@ Missed targets and features not yet built
        and following a chain needs the quota, free list and release units
        with their 512-entry RAMs together.
    * - place and route
-     - Missed for five of eight units after five attempts. ``make pnr``
-       passes for the forwarding unit (WC setup +49.1 ps, hold +59.8 ps, BC
-       +504.1 ps and +27.2 ps, no DRC violation or unrouted net, 2.2 hours,
-       9.6 GB), and on this landing's RTL and config for the clock unit
-       (+36.6, +74.8, +899.8 and +42.0 ps, 0.75 hours, 2.8 GB) and the
-       ingress unit at one port (+596.2, +63.6, +868.1 and +0.3 ps, 3.2
-       hours, 6.2 GB; its BC hold margin is thin). The register unit (2
-       ports) was laid out only to placement in an earlier attempt, and
-       compression, buffer manager, protocol and egress were not laid out
-       in this landing. Detailed routing time and
-       memory follow die area, and the RAM macros with 5 um halos fill
-       about 80 % of the core of the macro units. A tighter floorplan
-       (explicit macro positions, or smaller halos at higher utilization)
-       is the next step.
-   * - CI time on 2 cores
-     - Not measured for this landing. The 2-core ``.ci/run`` of commit
-       4a9b32f deadlocked in the test stage, where the two blocks' test
-       runners each waited for the other's job slot under ``make -j2``;
-       the runner is fixed, and the whole run was not repeated in the
-       time left. Foula-TSN's stages alone took 1,065 s and 1,882 CPU-s on
-       2 cores, and with the previous landing's 4,584 s the whole run is
-       projected at about 94 minutes against the 100 allowed.
+     - Missed for five of eight units. ``make pnr`` passes on the release's
+       RTL for the forwarding unit (WC setup +10.4 ps, hold +50.2 ps, BC
+       +452.5 ps and +16.3 ps, no DRC violation or unrouted net, 0.98
+       hours, 9.1 GB) and the ingress unit at one port (+628.5, +66.5,
+       +856.5 and +5.3 ps, 0.81 hours, 6.2 GB), and for the clock unit on
+       the previous landing's RTL, whose synthesized logic is the release's
+       (+36.6, +74.8, +899.8 and +42.0 ps). Forward's WC setup margin and
+       ingress's BC hold margin are thin. The register unit (2 ports) was
+       laid out only to placement in an earlier attempt, and compression,
+       buffer manager, protocol and egress have not been laid out. Detailed
+       routing time and memory follow die area, and the RAM macros with
+       5 um halos fill about 80 % of the core of the macro units. A tighter
+       floorplan (explicit macro positions, or smaller halos at higher
+       utilization) is the next step.
    * - gate-level run
-     - ``make gls`` passes on the netlist of commit 4c3237b, which has this
-       landing's RTL but for the egress pacing. Only ``tt_basic`` runs on
-       the netlist (24 minutes), and tests that use the testbench backdoor
-       cannot. Every gate-level run is zero-delay, without SDF.
+     - ``make gls`` runs on the netlist of the release's RTL. Only
+       ``tt_basic`` runs on the netlist, and tests that use the testbench
+       backdoor cannot. Every gate-level run is zero-delay, without SDF.
    * - rate correction in the cluster
      - ``cluster/rate_correction`` runs the experiments' cluster with
        RATE.SHIFT 5 and RATE_LIMIT 315,806 on seed 1 only. The other cluster

@@ -102,28 +102,29 @@ coverage is taken is in [doc/verification.rst](doc/verification.rst).
 ### Release 1.0 status
 
 The register map reports version 1.0. Every feature of the specification is
-built, and the known issues list no data loss, hang or missing feature. The
-release checks were run from fresh clones with an empty HOME, as a new user
-would, and not all of them pass:
+built, and the known issues list no data loss, hang or missing feature. One
+target is missed: a high-integrity node that takes a forward correction
+fault larger than Π after a correction point regains precision only at the
+second correction point (`top/hi_forward_recovery`, see the known issues).
+The release's RTL is that of commit 44e71b8. The checks were run from fresh
+clones with an empty HOME, as a new user would, and not all of them pass:
 
 | check | how it was run | result |
 |---|---|---|
-| `.ci/run` | commit f23a69d, pinned to 2 cores (`nproc` 2) with every other job kept off them | passes in 4,584 s (76 min), 128 tests |
-| `.ci/run` | commit 38f326f (the same RTL and tests), on the other cores of the machine beside layout and synthesis runs | passes in 4,873 s (81 min), 128 tests |
-| `make synth` | commit 4c3237b, this landing's RTL but for the egress pacing | 902,152 cells, 266 RAM macros, +535.7 ps at WC |
+| `.ci/run` | commit 44e71b8, pinned to 2 cores (`nproc` 2) with every other job kept off them | passes in 3,067 s (51 min), 6,004 CPU-s, 140 Foula-TTE and 151 Foula-TSN tests |
+| `make synth` | commit 93198bf (the release's RTL) | 984,207 cells, 266 RAM macros, +381.3 ps at WC |
 | `make gls` | the netlist of that `make synth` | passes: RAM models, reset from X and `tt_basic` on the netlist |
-| `make pnr` | each unit on its own from one config and SDC: forwarding on commit d829791's RTL, clock and ingress on this landing's | forwarding, clock and ingress pass; the other five units have not passed (see Layout) |
-| `make model` | commit 38f326f | both Murphi models finish with no error (57 s) |
+| `make pnr` | each unit on its own from one config and SDC: forwarding and ingress on the release's RTL, clock on the previous landing's, whose synthesized logic is the release's | forwarding, clock and ingress pass; the other five units have not passed (see Layout) |
+| `make model` | commit 44e71b8 | both Murphi models finish with no error |
 
 Layout is the open item (see Layout below and the known issues).
 
 ### Measured results
 
-Figures below come from the `.ci/run` of commit 38f326f unless a row says
-otherwise. The later commits change only documentation and the layout
-config, and the 2-core run of commit f23a69d gave the same test results. Each names the make
-target that produced it. Targets that have not been met or measured are in
-[doc/known_issues.rst](doc/known_issues.rst).
+Figures below come from the 2-core `.ci/run` of commit 44e71b8 unless a row
+says otherwise. The later commits change only documentation. Each names the
+make target that produced it. Targets that have not been met or measured
+are in [doc/known_issues.rst](doc/known_issues.rst).
 
 #### Tests (`make test`)
 
@@ -132,7 +133,7 @@ target that produced it. Targets that have not been met or measured are in
 | unit: buffer manager | 10 | all pass |
 | unit: compression engine | 16 | all pass |
 | unit: protocol state machine | 25 | all pass |
-| top level | 63 | all pass |
+| top level | 72 | 71 pass, `hi_forward_recovery` fails (listed) |
 | cluster (six cores) | 17 | all pass |
 
 Throughput comes from `top/line_rate_sustained`. Every port receives frames
@@ -177,7 +178,11 @@ Other figures from the top-level tests (each test prints a `RESULT` line):
 | eight ports at line rate, 60 to 1,514 bytes | `top/throughput_mix` | 68.93 Gb/s egress payload, no loss | no loss |
 | eight ports of back-to-back 60-byte frames | `top/line_rate_min` | 57.22 Gb/s egress payload, no loss | no loss |
 | CS dispatch points of an SM in COLD_START against the CS_PERIOD grid (5,003 ns) | `protocol/cs_period` | 0 to 2.29 ns late, 11 periods | under one cycle |
-| first PCF, RC or BE start after synchronization is gained with 509 of 512 entries passed on every port (`dv/run_tests.py --suite top` of the schedule search change, not a `.ci/run`) | `top/catchup_full_bank` | 108 cycles from `o_sync_valid` | 160 cycles |
+| first PCF, RC or BE start after synchronization is gained with 509 of 512 entries passed on every port | `top/catchup_full_bank` | 108 cycles from `o_sync_valid` | 160 cycles |
+| compressed INs lost when four processes close together and four new keys follow at once (8 rounds) | `top/cm_slot_close` | 0 of 64 | 0 |
+| dispatch point of a compressed IN against tp1 + 2P + Tco + s[1], three points off the 2^-8 ns grid (32 rounds) | `top/cm_fine_offsets` | within 1 unit of 2^-16 ns | exact, to the bench's 1 unit |
+| high-integrity client, forward step of up to 2,335 ns early in a cycle | `top/hi_forward_step` | 0.5 ns off its offset before the step at the end of the next cycle | within Π by the next cycle |
+| high-integrity client, forward fault of 1,100 to 3,000 ns after a correction point | `top/hi_forward_recovery` | 2,640.5 ns off through the next cycle, back at the second correction point | within Π by the next cycle (missed) |
 
 #### Cluster (`make test`, suite `cluster`)
 
@@ -185,15 +190,18 @@ Six full cores (four SMs, two CMs, f = 1) over the C link model, with the
 reference's drift rates from -2.5e-4 to 2.5e-4, per-link delays of 0.5 to
 25 us in the static-delay registers, a 100 us integration cycle and 32
 integration cycles after every fault-free node has reached SYNC. Every
-dispatch time and correction step matched the synchronizer model to 0.0 ns,
-and `o_sync_time` matched it within the specification's 4 ns (worst 3.0 ns).
+dispatch time and correction step matched the synchronizer model to 0.1 ns,
+and `o_sync_time` matched it within the specification's 4 ns (worst 3.3 ns).
+The correction faults of the experiments are backward steps (-1,050 ns).
+Forward faults are run at the top level (`top/hi_forward_step`,
+`top/hi_forward_recovery`).
 
 | test | worst pairwise offset among fault-free nodes | target | faulty node |
 |---|---|---|---|
 | `cluster/exp1` (no fault) | 53 ns | 1 us | |
 | `cluster/exp2` (silent SM, restarts) | 55 ns | 1 us | |
 | `cluster/exp3` (inconsistent omission) | 53 ns | 1 us | |
-| `cluster/exp4` (correction fault of 21 x 50 ns, standard) | 53 ns | 1 us | SM3 back within precision two cycles after each fault (cycles 14, 16, 18) |
+| `cluster/exp4` (backward correction fault of 21 x 50 ns, standard) | 53 ns | 1 us | SM3 back within precision two cycles after each fault (cycles 14, 16, 18) |
 | `cluster/exp5` (exp3 and exp4 faults, high integrity) | 53 ns | 1 us | SM3 back within precision in the next cycle (13, 15, 17) |
 | `cluster/exp5_standard` (the same faults, standard) | 53 ns | none claimed | SM3 detects a clique and is back two cycles after each fault |
 | `cluster/exp6` (exp2, exp3 and exp5 faults together) | 55 ns | 1 us | SM3 back in the next cycle (13, 15, 17) |
@@ -203,53 +211,21 @@ The review cases (`babbling_sm`, `relayed_cs_two_hops`, `lying_cluster_time`,
 `lying_cm`, `staggered_power_up`, `clock_offset_seconds`, `cm_rejoin`,
 `remnant`, `cold_start`) pass with the same worst offset (49 to 53 ns).
 
-The six cores share one compiled model. In the `.ci/run` of commit 38f326f
-each of `exp1` to `exp6`, `exp5_standard` and `rate_correction` took 313 to
-419 CPU-s, the review cases 102 to 260, and the suite 4,580 CPU-s.
+The six cores share one compiled model. In the `.ci/run` of commit 44e71b8
+each of `exp1` to `exp6`, `exp5_standard` and `rate_correction` took 172 to
+222 CPU-s, the review cases 47 to 134, and the suite 2,468 CPU-s.
 
 #### CI time (`.ci/run`)
 
 | run | machine | tests | wall | CPU-seconds | result |
 |---|---|---|---|---|---|
-| this landing's commit 4a9b32f (both blocks), fresh clone, empty HOME, pinned to 2 cores | 2 cores | | stopped after 93 min | | deadlocked in the test stage (see below), not a measure |
-| Foula-TSN's stages alone (`make -j2 tsn-ci`) of commit 05f2d54, fresh clone, empty HOME, pinned to 2 cores | 2 cores | 149 and 30 mutants | 1,065 s (18 min) | 1,882 | passes but for mutant M15, which the final commit lists |
-| commit f23a69d, fresh clone, empty HOME, pinned to 2 cores with every other job kept off them | 2 cores | 128 | 4,584 s (76 min) | 8,340 | passes |
-| commit 38f326f (same RTL and tests), fresh clone, empty HOME, on cores shared with layout and synthesis | 2 to 8 cores | 128 | 4,873 s (81 min) | 8,492 | passes |
-| previous landing, the same way as the first row | 2 cores | 109 | 5,286 s (88 min) | | passes |
+| commit 44e71b8 (both blocks), fresh clone, empty HOME, CI=true, in a cpuset of 2 cores that no other job used | 2 cores | 291 and 60 mutants | 3,067 s (51 min) | 6,004 | passes |
 
-The 2-core run of this landing stopped making progress after 93 minutes,
-with the cluster tests, 44 top-level tests and every proof done: the two
-test runners, one per block, each held one of the two job slots of `make
--j2` and waited for the other's. `dv/run_tests.py` now watches its own slot
-while it waits for the jobserver; two runners on a jobserver with no spare
-token finish with the fix and hang without it. On 8 cores the spare tokens
-hide the fault. The whole `.ci/run` of the final commit has not been
-measured on 2 cores. The previous landing's 4,584 s and Foula-TSN's
-1,065 s add up to about 94 minutes, which is a projection, not a
-measurement, and is listed in the known issues.
-
-In the previous landing's 2-core run the test stage took 3,300 s and 5,073 CPU-s (the proofs
-run inside it), the mutants 527 s and 859 CPU-s, and the simulation builds
-about 13 minutes. No run of this landing was made on an idle 8-core
-machine, because the machine's other cores were running layout, synthesis
-and gate-level jobs throughout.
-
-The 2-core figure is the one that CI's limit applies to. The second run's
-processes were moved between cores during the run, so its time is not a
-measure of any core count.
-
-The cheaper simulation builds were measured against the previous build
-settings on a shared 8-core machine, with each pair started together:
-
-| item | make target | before | after |
-|---|---|---|---|
-| cluster build | `make build/cluster/Vtb_cluster` | 1,374 CPU-s | 302 CPU-s |
-| top-level build | `make build/top/Vtb_top` | 661 CPU-s | 337 CPU-s |
-| protocol bench build | `make build/unit/protocol/Vtb_protocol` | 786 CPU-s | 488 CPU-s |
-| `cluster/cold_start` | `python3 dv/run_tests.py --suite cluster --only cold_start` | 178 CPU-s | 82 CPU-s |
-| `cluster/lying_cm` | `python3 dv/run_tests.py --suite cluster --only lying_cm` | 346 CPU-s | 171 CPU-s |
-
-Logs, worst offsets and coverage files were the same before and after.
+The other six cores of the machine ran synthesis, the gate-level steps and
+the Murphi models meanwhile. In this run the simulation builds took about
+20 minutes, the test stage 2,008 s and 2,973 CPU-s (the proofs run inside
+it), the mutants 358 s and 646 CPU-s, and Foula-TSN's stages 1,068 CPU-s.
+The aim of 30 minutes is met only on a machine with more cores.
 
 #### Synthesis (`make synth`, ASAP7, slow corner WC, 425 MHz)
 
@@ -261,75 +237,62 @@ to time them). Both synthesis targets end with `syn/report_synth.py`, which
 splits a run by unit and submodule, counts flops by name in the netlist and
 classes each register by its declaration.
 
-The whole-design run below is of commit 4c3237b, which has this landing's
-RTL except the egress pacing (about 2,000 cells a port in `make synth-unit
-UNIT=egress`). It took 87 minutes with 2 cores on a loaded machine, 5.3 GB
-peak.
+The run below is of commit 93198bf, whose RTL is the release's. It took 45
+minutes with four cores, 5.7 GB peak.
 
 | unit | cells | flops | RAM macros | area (um2) | flop area (um2) |
 |---|---|---|---|---|---|
-| fl_egress | 367,249 | 50,925 | 92 | 86,626 | 18,562 |
-| fl_ingress (eight ports) | 188,943 | 37,079 | 32 | 34,310 | 13,515 |
-| fl_protocol | 94,612 | 19,717 | 0 | 14,701 | 7,187 |
-| fl_regs | 82,391 | 8,963 | 32 | 18,948 | 3,267 |
-| fl_bufmgr | 64,728 | 4,156 | 76 | 67,882 | 1,515 |
-| fl_compress | 61,674 | 11,234 | 0 | 9,218 | 4,095 |
-| fl_forward | 10,693 | 1,088 | 34 | 21,439 | 397 |
+| fl_egress | 393,026 | 52,945 | 92 | 90,109 | 19,298 |
+| fl_ingress (eight ports) | 189,762 | 37,159 | 32 | 34,401 | 13,544 |
+| fl_compress | 119,240 | 21,954 | 0 | 17,741 | 8,002 |
+| fl_protocol | 95,189 | 19,717 | 0 | 14,738 | 7,187 |
+| fl_regs | 81,634 | 8,962 | 32 | 18,890 | 3,267 |
+| fl_bufmgr | 62,572 | 4,156 | 76 | 67,612 | 1,515 |
+| fl_forward | 10,819 | 1,088 | 34 | 21,434 | 397 |
 | fl_clock | 9,522 | 1,200 | 0 | 1,324 | 437 |
-| fl_tte top level (with flattened ingress FIFOs) | 22,340 | 4,900 | 0 | 3,317 | 1,786 |
-| whole design | 902,152 | 139,262 | 266 | 257,766 | 50,761 |
+| fl_tte top level (with flattened ingress FIFOs) | 22,443 | 4,932 | 0 | 3,334 | 1,798 |
+| whole design | 984,207 | | 266 | 269,585 | |
 
-The whole design meets 425 MHz at WC before placement with +535.7 ps
-(minimum period 1,817 ps). The worst path runs from the egress schedule's
-initialization flag to a schedule RAM's row select. The worst hold check at
-BC with the ideal clock is -1.7 ps, into the read address of an egress
-release-queue register file (the register file's 50 ps hold time against an
-ideal clock), which clock tree synthesis and hold repair in layout address.
+The whole design meets 425 MHz at WC before placement with +381.3 ps
+(minimum period 1,971.7 ps). The worst path runs from a per-link count RAM
+of the buffer manager's quota unit to its last-count register. The worst
+hold check at BC with the ideal clock is -1.7 ps, into the read address of
+an egress release-queue register file (the register file's 50 ps hold time
+against an ideal clock), which clock tree synthesis and hold repair in
+layout address.
 
-The compression sorter now applies one level of its network a cycle on one
-register bank, so the compression engine went from 27,030 to 11,234 flops.
-Its sorter holds 3,692 flop bits against 19,504 before (bank 1,024, a
-two-entry queue 2,048, tags and control). The largest flop groups now:
+The compression engine's sorting network is pipelined at two levels a
+stage, so a closed process enters it in the cycle of its close. The sorter
+holds 13,275 flop bits and 82,473 cells, and a stage takes 1,125 ps at WC
+(OpenSTA on the `make synth-unit UNIT=compress` netlist at eight points).
+The largest flop groups:
 
 | unit | register | bits | contents |
 |---|---|---|---|
 | fl_egress | `u_reader` `stage_word_r` | 8 x 1,536 | three prefetched words for the TT and the queue stage |
-| fl_ingress | `u_frame_fifo`, `u_word_fifo` | 8 x (1,344 + 1,296) | frame summaries and words, four entries each |
+| fl_ingress | `u_frame_fifo`, `u_word_fifo` | 8 x (1,352 + 1,296) | frame summaries and words, four entries each |
+| fl_compress | `u_sorter` `data_r` | 10,240 | nine sorter stages of 32 offsets of 40 bits (with `tag_r` and `o_data`) |
 | fl_egress | `u_reader` `fifo_r` | 8 x 1,024 | active frame word FIFO, four entries |
 | fl_egress | `u_pcf_queue` | 8 x 688 | PCF descriptor queue, four entries |
+| fl_compress | `pts_r` | 5,120 | 32 points of 40 bits in each of four compression processes |
 | fl_regs | `u_port_drops` `count_r` | 4,608 | 144 drop counters of 32 bits |
 | fl_protocol | `u_permq.u_order` `data_r` | 4,125 | permanence queue payload, 33 entries |
-| fl_compress | `pts_r` | 4,096 | 32 points of each of four compression processes |
 
 None of these can go into a RAM wrapper as it stands. The FIFOs are four
 entries deep and show-ahead, and at that size the wrapper keeps them in flops
 (its macro threshold is 4,096 bits). The other groups are read or written
 several times per cycle.
 
-Units on their own (`make synth-unit UNIT=<name>`), before and after this
-landing's changes:
-
-| design | RTL | cells | flops | area (um2) | worst setup slack (ps) | worst path |
-|---|---|---|---|---|---|---|
-| fl_compress, 32 points | before | 102,703 | 27,030 | 16,988 | +823 | `i_cycle[0]` to the first record stage |
-| fl_compress, 32 points | after | 59,949 | 11,222 | 9,048 | +771 | `i_cfg` to the window edge registers |
-| fl_egress, one port | before | 48,141 | | 12,205 | +300.9 | `i_cfg` to the TT schedule address |
-| fl_egress, one port | after (pacing step L + 24) | 50,151 | | 12,554 | +304.4 | BYTE_TIME to the pacing span product |
-
-The egress "after" run predates the change of the pacing step from L + 24
-to L + 21 bytes and of G from seven to eight cycles, which change two
-constants.
-
 #### Coverage (`make coverage`)
 
 Line and branch coverage of the RTL and the test plan's 132 cover points,
-over the unit and top-level suites, from the `.ci/run` of commit 38f326f.
+over the unit and top-level suites, from the `.ci/run` of commit 44e71b8.
 The cluster bench is built without coverage in CI, because coverage costs it
 far more CPU than its tests add (see the known issues).
 
 | run | lines | branches | cover points |
 |---|---|---|---|
-| unit and top-level suites | 97.6 % | 97.7 % | 128 of 132 |
+| unit and top-level suites | 98.2 % | 98.1 % | 128 of 132 |
 
 Of the four missed points, three are queues shown unable to fill by design
 and one needs a MAC that breaks the inter-frame gap. Each is listed with its
@@ -352,34 +315,30 @@ tree synthesis both ends of a port path see the same insertion delay at each
 corner. Inputs have 706 ps maximum (30 % of the cycle) and 50 ps minimum
 delay, and outputs 706 ps and 20 ps.
 
-| unit | size | cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | unrouted | DRC | hours | peak GB | result |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| forward | full | 11,898 | +49.1 | +59.8 | +504.1 | +27.2 | 0 | 0 | 2.2 | 9.6 | passes |
-| clock | full | 9,258 | +36.6 | +74.8 | +899.8 | +42.0 | 0 | 0 | 0.75 | 2.8 | passes (this landing's RTL and config, three threads) |
-| ingress | `PORT_INDEX 0` (one port) | 24,640 | +596.2 | +63.6 | +868.1 | +0.3 | 0 | 0 | 3.2 | 6.2 | passes (this landing's RTL and config, three threads on a loaded machine) |
-| regs | `NUM_PORTS 2` | 31,336 | | | | | | | 0.3 | 1.0 | stopped in placement (earlier attempt) |
-| bufmgr, protocol, compress, egress | | | | | | | | | | | not run |
+| unit | size | RTL | cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | unrouted | DRC | hours | peak GB | result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| forward | full | release | 11,864 | +10.4 | +50.2 | +452.5 | +16.3 | 0 | 0 | 0.98 | 9.1 | passes |
+| ingress | `PORT_INDEX 0` (one port) | release | 24,784 | +628.5 | +66.5 | +856.5 | +5.3 | 0 | 0 | 0.81 | 6.2 | passes |
+| clock | full | previous landing, same synthesized logic | 9,258 | +36.6 | +74.8 | +899.8 | +42.0 | 0 | 0 | 0.75 | 2.8 | passes |
+| regs | `NUM_PORTS 2` | earlier | 31,336 | | | | | | | 0.3 | 1.0 | stopped in placement |
+| bufmgr, protocol, compress, egress | | | | | | | | | | | | not run |
 
-The forwarding unit was run with the flow call of `make pnr UNIT=forward`
-and this landing's config and SDC, on the RTL of commit d829791 (the
-forwarding unit has not changed since). Global routing used two threads and
-the router and final report four (`PNR_CORES=4`), and the GDS merge was not
-run. Routing took five passes (5,361, 853, 574, 28 and 0 violations) and
-1 h 37 min. The clock unit was run again on this landing's RTL, config
-and power grid with `make pnr UNIT=clock PNR_CORES=3` and gave the same
-slacks in 46 minutes.
+The forwarding and ingress units were laid out on commit b7f2bc3 with
+`make pnr UNIT=<name> PNR_CORES=3`, the two side by side on an 8-core
+machine. Their RTL is that of the release: the later commits change only
+the other units and a constant of `rtl/fl_pkg.sv` that only the compression
+engine reads. The clock unit was laid out in the previous landing with
+this config and power grid. Since then only its assertions have changed,
+which synthesis does not see. Forward's
+setup margin at WC is thin (+10.4 ps, against +49.1 ps in an earlier run of
+the same config before its check took the bank from the frame).
 
-Detailed routing of the forwarding unit had grown past 12.9 GB in earlier
-attempts. The router keeps the shapes of every routed tile until its batch
-of tiles ends, and the first batch covers a quarter of the die. The
-platform's power grid joined the M1 and M2 rails with a cut at almost every
-track, about 2.7 million cuts on the 238 um die, and those cuts set the
-router's memory. The rails are now joined every 1.08 um (`syn/pnr_pdn.tcl`),
-which brought the memory per routed tile from about 15 MB to 6.6 MB and the
-pin access step from 9.7 to 2.4 minutes. Router time and memory now follow
-die area rather than cell count, and the RAM macros with their 5 um halos
-fill about 80 % of the core of the forwarding and register units, so each
-router run needs about 10 GB and the machine to itself.
+Detailed routing time and memory follow die area rather than cell count.
+The platform's power grid joined the M1 and M2 rails with a cut at almost
+every track, and those cuts set the router's memory, so the rails are joined
+every 1.08 um (`syn/pnr_pdn.tcl`). The RAM macros with their 5 um halos fill
+about 80 % of the core of the forwarding and register units, so each of
+their router runs needs about 10 GB.
 
 #### Gate level (`make gls`)
 
@@ -387,15 +346,14 @@ The netlist is rewritten before simulation (`dv/gls/fl_gls_netlist.py`):
 every combinational cell becomes one assignment with the function from the
 PDK's liberty files, and the flops of a module share one always block. The
 runs are zero-delay, without SDF. The netlist is that of the `make synth`
-run above (commit 4c3237b).
+run above (commit 93198bf, the release's RTL), and the steps ran beside the
+2-core `.ci/run` on the machine's other cores.
 
 | step | result | time | peak memory |
 |---|---|---|---|
 | `make gls-rams` | RAM macro models against the wrappers: 34,197 reads, no mismatch | under a minute | 0.3 GB |
-| `make gls-x` | from X in Icarus, `o_rx_tready`, `o_tx_tvalid`, `o_pready`, `o_pslverr`, `o_sync_valid` and `o_irq` known in every one of 6,001 samples after reset | 4.5 min compile, 9 min run | 5.1 GB |
-| `make gls-test` (`tt_basic`) | passes: 327 of 327 copies, worst TT start 1 cycle, 7 predicted drops | 11 min Verilator, 6 min C++ (6 jobs), 24 min run | 6.9 GB |
-
-Each step ran with at most two other jobs on the machine.
+| `make gls-x` | from X in Icarus, `o_rx_tready`, `o_tx_tvalid`, `o_pready`, `o_pslverr`, `o_sync_valid` and `o_irq` known in every one of 6,001 samples after reset | 4.3 min compile, 4.7 min run | 5.6 GB |
+| `make gls-test` (`tt_basic`) | passes: 327 of 327 copies, worst TT start 1 cycle, 7 predicted drops | 9 min Verilator, 3 min C++ (6 jobs), 18 min run | 7.5 GB |
 
 Tests that use the testbench backdoor (`top/counter_saturation`,
 `top/timer_carry` and the stall tests) cannot run on the netlist, because
@@ -403,9 +361,9 @@ the registers they write are gone after synthesis.
 
 #### Protocol models (`make model`)
 
-Both Murphi models finish with no error on commit 38f326f: the cold-start
-model explores 554,689 states in 32 s and the cell-ownership model 8,928
-states in 3 s. What they check and leave out is in
+Both Murphi models finish with no error on the release commit 44e71b8: the
+cold-start model explores 554,689 states in 11 s and the cell-ownership
+model 8,928 states in 1 s. What they check and leave out is in
 [doc/models.rst](doc/models.rst).
 
 #### Formal proofs (`make formal-ci`)
@@ -413,19 +371,19 @@ states in 3 s. What they check and leave out is in
 Every proof runs in CI with a limit of 900 CPU-s per solver process, and a
 limit hit fails it. Each property also runs as concurrent SVA in the unit
 testbench builds. CPU times are the `time formal <proof>` lines of the
-`.ci/run` of commit 38f326f.
+`.ci/run` of commit 44e71b8.
 
 | proof | size or depth | method | CPU-s | result |
 |---|---|---|---|---|
-| `fifo` | depth 4 and 3 | abc pdr, cover | 4 | pass |
-| `rr_arb` | 8, 9 and 18 requesters | abc pdr, cover | 38 | pass |
-| `buf_free` | induction depth 3 | k-induction, cover | 38 | pass |
-| `buf_release` | induction depth 2 | k-induction, cover | 396 | pass |
-| `cmp_fta` | induction depth 7 | k-induction, cover | 20 | pass |
-| `cmp_slots` | induction depth 4 | k-induction, cover | 27 | pass |
-| `regs_tbl` | | abc pdr, cover | 18 | pass |
-| `prot_order` | 6 entries, 8 data bits, depth 3 | k-induction, cover | 415 | pass |
-| `permq` | 8 entries, depth 3 | k-induction, cover | 61 | pass |
+| `fifo` | depth 4 and 3 | abc pdr, cover | 2 | pass |
+| `rr_arb` | 8, 9 and 18 requesters | abc pdr, cover | 16 | pass |
+| `buf_free` | induction depth 3 | k-induction, cover | 22 | pass |
+| `buf_release` | induction depth 2 | k-induction, cover | 157 | pass |
+| `cmp_fta` | induction depth 7 | k-induction, cover | 12 | pass |
+| `cmp_slots` | induction depth 4, cover depth 14 | k-induction, cover | 13 | pass |
+| `regs_tbl` | | abc pdr, cover | 8 | pass |
+| `prot_order` | 6 entries, 8 data bits, depth 3 | k-induction, cover | 191 | pass |
+| `permq` | 8 entries, depth 3 | k-induction, cover | 34 | pass |
 
 The permanence queue is proved at 8 of its 32 entries, and the buffer
 manager's link chain is left out of the ownership proof; the reasons are in
@@ -441,8 +399,8 @@ test or by a second test named in the table, M24 is shown equivalent (its
 flag has no reader but an assertion), and M05 is waived with its reason in
 the table. M29, the carry out of the free-running timer's middle word, is
 killed by `top/timer_carry`, which presets the timer through the testbench
-backdoor. In the `.ci/run` of commit 38f326f the whole run took 420 s and
-888 CPU-s.
+backdoor. In the `.ci/run` of commit 44e71b8 the whole run took 358 s and
+646 CPU-s.
 
 ## Foula-TSN
 
@@ -519,14 +477,13 @@ and `tsn-mutants-ci`. Failing tests listed in
 
 ### Measured results
 
-Figures come from `make tsn-test` and `make tsn-mutants-ci` of the final
-commit of this landing, run on a shared 8-core machine, unless a row says
-otherwise.
+Figures come from the Foula-TSN stages of the 2-core `.ci/run` of commit
+44e71b8 (see Foula-TTE's CI time), unless a row says otherwise.
 
 | suite | tests | result |
 |---|---|---|
-| top level (`tsn_top`) | 56 | 52 pass, 4 fail (listed) |
-| unit: receive and transmit MACs (`tsn_mac`) | 21 | all pass |
+| top level (`tsn_top`) | 57 | 53 pass, 4 fail (listed) |
+| unit: receive and transmit MACs (`tsn_mac`) | 22 | all pass |
 | unit: ingress and forwarding (`tsn_fwd`) | 9 | all pass |
 | unit: buffer manager (`tsn_bufmgr`) | 13 | all pass |
 | unit: egress with the gate engine (`tsn_egress`) | 18 | all pass |
@@ -548,10 +505,10 @@ the known issues with what was found.
 | express wait with preemption off, whole core | `tsn_top/express_wait_off` | 521 cycles (1,226 ns) beyond the idle latency | 1,282.8 ns |
 | express wait behind preemptable frames, the MACs alone, addFragSize 0, 1, 2, 3 | `tsn_mac/latency_0` to `latency_3` | 120.0, 171.8, 218.8, 270.6 ns | 162.0, 213.2, 264.4, 315.6 ns |
 | express wait with preemption off, the MACs alone | `tsn_mac/latency_off` | 1,242.4 ns | 1,282.8 ns |
-| MAC merge link model | `make tsn-model`, `mac_merge` | no error, 9.4 million states | |
-| recovery pipeline model | `make tsn-model`, `frer_recovery` | no error, 517,539 states | |
-| mutants, 30 rows | `make tsn-mutants-ci` | 23 killed (three by a second test), 3 shown equivalent with eqy, 2 waived, 2 survivors listed (M04, M15); 529 CPU-s | |
+| MAC merge link model | `make tsn-model` of commit 44e71b8, `mac_merge` | no error, 9,392,174 states | |
+| recovery pipeline model | `make tsn-model` of commit 44e71b8, `frer_recovery` | no error, 517,539 states | |
+| mutants, 30 rows | `make tsn-mutants-ci` | 23 killed (three by a second test), 3 shown equivalent with eqy, 2 waived, 2 survivors listed (M04, M15); 340 CPU-s | |
 
 No synthesis or layout of Foula-TSN has been run, so the 425 MHz target is
-not measured. The CI share and the review rows are below the CI table of
-this landing.
+not measured. Its stages took 1,068 CPU-s of the 2-core `.ci/run`, against
+a share of 2,400.
