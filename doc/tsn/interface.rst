@@ -130,15 +130,17 @@ keeps the inter-frame gap with the deficit idle count of IEEE 802.3 clause
 An mPacket runs from its /S/ up to the first control character after it
 other than /E/, which is its /T/ or the fault that ends it. A receiver
 takes an /S/ in lane 0 or lane 4 only outside an mPacket. An /S/ inside an
-mPacket, in either lane and whatever lane the mPacket started in, is a
-control character fault of that mPacket (XGMII_ERR) and starts nothing, so
-the bytes after it are ignored up to the next /S/.
+mPacket, in either lane and whatever lane the mPacket started in, ends it
+as a fault like any other control character and starts nothing. This holds
+also where the mPacket was already dropped for an earlier fault, and then
+nothing more is counted. The bytes after it are ignored up to the next /S/.
 
 One start outside an mPacket is also ignored. When an mPacket that started
 in lane 4 ends in lanes 4 to 7 of a word, an /S/ in lane 0 of the next
-word is not taken, and the mPacket it begins is neither received nor
-counted. Such a start comes at most four bytes after the end of the
-mPacket before it, where a transmitter keeps at least nine.
+word is not taken and opens no mPacket, so its bytes are ignored up to the
+next /S/ in either lane, which is taken. Such a start comes at most four
+bytes after the end of the mPacket before it, where a transmitter keeps at
+least nine.
 
 mPackets
 ~~~~~~~~
@@ -243,9 +245,9 @@ code  reason          condition
   the receiver keeps no reassembly timer.
 - A continuation dropped for FRAG_CNT or NO_START is discarded whole; a
   frame in reassembly that it does not match is dropped for FRAG_CNT.
-- A verify or respond mPacket with a bad mCRC or a length other than 60
-  data bytes is ignored and counted as an SMD error (MAC merge counter
-  ``MM_SMD_ERR``); it is not a frame drop.
+- A verify or respond mPacket with a bad mCRC, a length other than 60
+  data bytes or a fault is ignored and counted as an SMD error (MAC merge
+  counter ``MM_SMD_ERR``); it is not a frame drop.
 - MAC merge counters: ``MM_ASSY_OK`` counts frames reassembled from more
   than one mPacket, ``MM_ASSY_ERR`` every drop for MCRC, FRAG_CNT,
   NO_START or NEW_START, ``MM_SMD_ERR`` every drop for SMD and every bad
