@@ -17,6 +17,7 @@ module fl_tsn_rx_align
   localparam int HALF_C = XC / 2;
 
   logic                      mode4_r;  // frames start on lane 4
+  logic                      in_r;  // output stream is inside an mPacket
   logic         [  HALF-1:0] hi_data_r;
   logic         [HALF_C-1:0] hi_ctrl_r;
   logic                      start0;
@@ -43,10 +44,52 @@ module fl_tsn_rx_align
   assign seq0 = seq_type(i_rx_data[31:0], i_rx_ctrl[3:0]);
   assign seq4 = seq_type(i_rx_data[63:32], i_rx_ctrl[7:4]);
 
+  // MPACKET TRACKING
+  logic [    XC-1:0] raw_close;  // control character other than /E/
+  logic [HALF_C-1:0] held_close;
+  logic              held_start;
+  logic              held_outside;  // held half lies outside every mPacket
+  logic              realign;
+  logic              shifted;
+  logic              out_start;
+  logic [    XC-1:0] out_close;
+  logic              in_nxt;
+  logic              start4_inside;
+  logic              mode4_nxt;
+
+  always_comb begin
+    for (int i = 0; i < XC; i++) begin
+      raw_close[i] = i_rx_ctrl[i] && (i_rx_data[8*i+:8] != XG_ERROR);
+    end
+    for (int i = 0; i < HALF_C; i++) begin
+      held_close[i] = hi_ctrl_r[i] && (hi_data_r[8*i+:8] != XG_ERROR);
+    end
+  end
+
+  assign held_start    = hi_ctrl_r[0] && (hi_data_r[7:0] == XG_START);
+  assign held_outside  = !in_r && !held_start;
+
+  // Take a lane-0 start only when the held half lies outside every mPacket. Otherwise the
+  // word keeps lane-4 alignment, so the start reaches the decoder inside the mPacket (a
+  // fault) or after its end (ignored).
+  assign realign       = mode4_r && start0 && held_outside;
+  assign shifted       = mode4_r && !realign;
+
+  // Only lane 0 of an output word can open an mPacket, so the state after the word is the
+  // lane-0 step followed by any close in lanes 1 to 7.
+  assign out_start     = shifted ? held_start : start0;
+  assign out_close     = shifted ? {raw_close[HALF_C-1:0], held_close} : raw_close;
+  assign in_nxt        = (in_r ? !out_close[0] : out_start) && !(|out_close[XC-1:1]);
+
+  // lane-4 start after lanes 0 to 3
+  assign start4_inside = (in_r ? !raw_close[0] : start0) && !(|raw_close[HALF_C-1:1]);
+  assign mode4_nxt     = shifted || (start4 && !start4_inside);
+
   // REALIGNMENT
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mode4_r   <= 1'b0;
+      in_r      <= 1'b0;
       hi_data_r <= {4{XG_IDLE}};
       hi_ctrl_r <= '1;
       valid_r   <= 1'b0;
@@ -57,18 +100,15 @@ module fl_tsn_rx_align
         hi_data_r <= i_rx_data[XW-1:HALF];
         hi_ctrl_r <= i_rx_ctrl[XC-1:HALF_C];
         seq_r     <= (seq0 != LINK_OK) ? seq0 : seq4;
-        if (start0) begin
-          mode4_r <= 1'b0;
-        end else if (start4) begin
-          mode4_r <= 1'b1;
-        end
+        mode4_r   <= mode4_nxt;
+        in_r      <= in_nxt;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_rx_valid) begin
-      if (mode4_r && !start0) begin
+      if (shifted) begin
         data_r <= {i_rx_data[HALF-1:0], hi_data_r};
         ctrl_r <= {i_rx_ctrl[HALF_C-1:0], hi_ctrl_r};
       end else begin
@@ -99,6 +139,21 @@ module fl_tsn_rx_align
   a_start_lane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rx_valid |-> !start_other_lane)
   else $error("start character outside lanes 0 and 4");
+
+  a_realign_outside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rx_valid && realign |-> !in_r && !held_start)
+  else $error("realigned to lane 0 while the held half is in an mPacket");
+
+  a_mode4_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rx_valid && !mode4_r && mode4_nxt |=> mode4_r && held_start)
+  else $error("lane-4 mode entered without a start in the held half");
+
+  a_mode4_start_outside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rx_valid && !shifted && start4 && start4_inside |=> !mode4_r)
+  else $error("lane-4 mode entered on a start inside an mPacket");
 `endif
 
 endmodule
