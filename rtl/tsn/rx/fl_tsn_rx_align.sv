@@ -56,6 +56,9 @@ module fl_tsn_rx_align
   logic              in_nxt;
   logic              start4_inside;
   logic              mode4_nxt;
+  logic              stray_start;  // lane-0 /S/ inside an mPacket
+  logic [    XW-1:0] out_data;
+  logic [    XC-1:0] out_ctrl;
 
   always_comb begin
     for (int i = 0; i < XC; i++) begin
@@ -80,6 +83,11 @@ module fl_tsn_rx_align
   assign out_start     = shifted ? held_start : start0;
   assign out_close     = shifted ? {raw_close[HALF_C-1:0], held_close} : raw_close;
   assign in_nxt        = (in_r ? !out_close[0] : out_start) && !(|out_close[XC-1:1]);
+
+  // The decoder takes any lane-0 /S/ once it has dropped an mPacket early (at a header fault,
+  // /E/ or OVERSIZE), so an /S/ inside an mPacket goes on as /E/. Both are the same fault to
+  // the decoder inside an mPacket.
+  assign stray_start   = in_r && out_start;
 
   // lane-4 start after lanes 0 to 3
   assign start4_inside = (in_r ? !raw_close[0] : start0) && !(|raw_close[HALF_C-1:1]);
@@ -106,15 +114,21 @@ module fl_tsn_rx_align
     end
   end
 
+  always_comb begin
+    if (shifted) begin
+      out_data = {i_rx_data[HALF-1:0], hi_data_r};
+      out_ctrl = {i_rx_ctrl[HALF_C-1:0], hi_ctrl_r};
+    end else begin
+      out_data = i_rx_data;
+      out_ctrl = i_rx_ctrl;
+    end
+    if (stray_start) out_data[7:0] = XG_ERROR;
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_rx_valid) begin
-      if (shifted) begin
-        data_r <= {i_rx_data[HALF-1:0], hi_data_r};
-        ctrl_r <= {i_rx_ctrl[HALF_C-1:0], hi_ctrl_r};
-      end else begin
-        data_r <= i_rx_data;
-        ctrl_r <= i_rx_ctrl;
-      end
+      data_r <= out_data;
+      ctrl_r <= out_ctrl;
     end
   end
 
@@ -149,6 +163,11 @@ module fl_tsn_rx_align
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rx_valid && !mode4_r && mode4_nxt |=> mode4_r && held_start)
   else $error("lane-4 mode entered without a start in the held half");
+
+  a_stray_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rx_valid && in_r |=> !(o_ctrl[0] && o_data[7:0] == XG_START))
+  else $error("start character passed on inside an mPacket");
 
   a_mode4_start_outside :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
