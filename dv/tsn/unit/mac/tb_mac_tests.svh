@@ -428,25 +428,30 @@
     for (int kind = 0; kind < 3; kind++) begin
       for (int pos = 1; pos <= 7; pos++) begin
         foreach (ctrl_chars[k]) begin
-          // a second /S/ can only stand in lane 4
+          int starts;
+          // A second /S/ can only stand at byte 4, which is lane 4 after a lane-0 start and
+          // lane 0 of the next word after a lane-4 start, so it is sent after both.
           if (ctrl_chars[k] == XG_START && pos != 4) continue;
-          fc = $urandom % 4;
-          for (int i = 0; i < 8; i++) begin
-            b[i] = XG_PREAMBLE;
-            c[i] = 0;
+          starts = (ctrl_chars[k] == XG_START) ? 2 : 1;
+          for (int s = 0; s < starts; s++) begin
+            fc = $urandom % 4;
+            for (int i = 0; i < 8; i++) begin
+              b[i] = XG_PREAMBLE;
+              c[i] = 0;
+            end
+            if (kind == 0) begin
+              b[7] = SMD_E;
+            end else if (kind == 1) begin
+              b[7] = SMD_S[fc];
+            end else begin
+              open_reassembly(fc);
+              b[6] = SMD_C[fc];
+              b[7] = FRAG_CNT[0];
+            end
+            b[pos] = ctrl_chars[k];
+            c[pos] = 1;
+            header_case(b, c, ctrl_chars[k] == XG_START ? 1'(s) : 1'(($urandom % 2)));
           end
-          if (kind == 0) begin
-            b[7] = SMD_E;
-          end else if (kind == 1) begin
-            b[7] = SMD_S[fc];
-          end else begin
-            open_reassembly(fc);
-            b[6] = SMD_C[fc];
-            b[7] = FRAG_CNT[0];
-          end
-          b[pos] = ctrl_chars[k];
-          c[pos] = 1;
-          header_case(b, c, ctrl_chars[k] == XG_START ? 1'b0 : 1'(($urandom % 2)));
         end
       end
     end
