@@ -497,6 +497,289 @@
     $display("header cases: %0d drops, %0d SMD errors", want_drops.size(), h_smd_errors);
   endtask
 
+  // START LANES
+  string        lane_case;
+  int           lane_cases = 0;
+  int           lane_failures = 0;
+  int           base_drops;
+  int           base_events       [16];
+  longint       base_octets;
+  int           base_errors;
+  fl_tsn_drop_e case_drops        [ $];  // expected receive drops of the case, in order
+  int           case_frames;
+  longint       case_octets;
+  int           case_assy_ok;
+  int           case_frag_rx;
+
+  task automatic begin_case(input string name);
+    lane_case = name;
+    base_drops = drop_seq.size();
+    base_events = rx_events;
+    base_octets = rx_octets;
+    base_errors = errors;
+    case_drops = {};
+    case_frames = 0;
+    case_octets = 0;
+    case_assy_ok = 0;
+    case_frag_rx = 0;
+  endtask
+
+  task automatic expect_good(input bytes_t f, input bit pre, input int mpackets = 1);
+    expect_frame(f, pre);
+    case_frames++;
+    case_octets += f.size() + 4;
+    if (mpackets > 1) begin
+      case_assy_ok++;
+      case_frag_rx += mpackets - 1;
+    end
+  endtask
+
+  // Idles up to the lane, then /S/
+  task automatic put_start(input int lane);
+    while (wire_b.size() % 8 != lane) put_idles(1);
+    put(XG_START, 1);
+  endtask
+
+  task automatic put_data(input bytes_t f, input logic [31:0] crc);
+    foreach (f[i]) put(f[i], 0);
+    for (int k = 0; k < 4; k++) put(crc[8*k+:8], 0);
+  endtask
+
+  task automatic put_express(input int lane, input bytes_t f);
+    put_start(lane);
+    repeat (6) put(XG_PREAMBLE, 0);
+    put(SMD_E, 0);
+    put_data(f, fcs_of(f));
+    put(XG_TERM, 1);
+  endtask
+
+  // The lane a byte will take, checked before a case relies on it
+  task automatic check_lane(input int lane);
+    if (wire_b.size() % 8 != lane)
+      fail($sformatf(
+           "%s: stimulus byte in lane %0d, meant for lane %0d", lane_case, wire_b.size() % 8, lane
+           ));
+  endtask
+
+  // Recovery frame, then every expectation of the case against the counter events
+  task automatic end_case();
+    bytes_t g;
+    int drops;
+    int smd_errors;
+    int assy_errors;
+    g = random_frame(60 + $urandom % 80);
+    put_mpacket(XG_PREAMBLE, SMD_E, g, fcs_of(g));
+    expect_good(g, 0);
+    send_wire();
+    wait_cycles(100);
+
+    smd_errors  = 0;
+    assy_errors = 0;
+    foreach (case_drops[i]) begin
+      if (case_drops[i] == DROP_SMD) smd_errors++;
+      if (case_drops[i] inside {DROP_MCRC, DROP_FRAG_CNT, DROP_NO_START, DROP_NEW_START})
+        assy_errors++;
+    end
+    drops = drop_seq.size() - base_drops;
+    if (drops != case_drops.size())
+      fail($sformatf("%s: %0d drops, expected %0d", lane_case, drops, case_drops.size()));
+    for (int i = 0; i < drops && i < case_drops.size(); i++)
+      if (drop_seq[base_drops+i] != case_drops[i])
+        fail($sformatf(
+             "%s: drop %0d is %s, expected %s",
+             lane_case,
+             i,
+             drop_seq[base_drops+i].name(),
+             case_drops[i].name()
+             ));
+    for (int i = 0; i < drops; i++)
+      $display("%s: drop %s", lane_case, drop_seq[base_drops+i].name());
+    if (direct_exp.size() != 0) begin
+      fail($sformatf("%s: %0d expected frames not received", lane_case, direct_exp.size()));
+      direct_exp = {};
+      direct_pre = {};
+    end
+    check_delta("RX_FRAME", CNT_RX_FRAME, case_frames);
+    check_delta("MM_ASSY_OK", CNT_MM_ASSY_OK, case_assy_ok);
+    check_delta("MM_FRAG_RX", CNT_MM_FRAG_RX, case_frag_rx);
+    check_delta("MM_SMD_ERR", CNT_MM_SMD_ERR, smd_errors);
+    check_delta("MM_ASSY_ERR", CNT_MM_ASSY_ERR, assy_errors);
+    if (rx_octets - base_octets != case_octets)
+      fail($sformatf(
+           "%s: RX_OCTETS +%0d, expected +%0d", lane_case, rx_octets - base_octets, case_octets));
+
+    lane_cases++;
+    if (errors != base_errors) begin
+      lane_failures++;
+      $display("CASE FAIL %s", lane_case);
+    end
+  endtask
+
+  task automatic check_delta(input string name, input fl_tsn_cnt_e id, input int want);
+    int seen;
+    seen = rx_events[id] - base_events[id];
+    if (seen != want) fail($sformatf("%s: %s +%0d, expected +%0d", lane_case, name, seen, want));
+  endtask
+
+  // The one start taken outside an mPacket that is still ignored: lane 0 of the word after
+  // the end, when the mPacket before started in lane 4 and ended in lanes 4 to 7
+  function automatic bit start_ignored(input int first_lane, input int end_at, input int start_at);
+    return first_lane == 4 && end_at % 8 >= 4 && start_at == (end_at / 8 + 1) * 8;
+  endfunction
+
+  // Second /S/ at header byte 4, the one header byte in lane 0 or 4. Either the rest of the
+  // header follows, or a whole header of the same kind that a restart on it would accept.
+  task automatic header_start_case(input int kind, input int lane, input bit whole,
+                                   input int len = 64);
+    bytes_t f;
+    bytes_t rest;
+    int fc;
+    fc = $urandom % 4;
+    f  = random_frame(len);
+    if (kind == 2) begin
+      put_mpacket(XG_PREAMBLE, SMD_S[fc], slice(f, 0, 64), mcrc_of(slice(f, 0, 64)));
+      rest = slice(f, 64, f.size() - 64);
+    end
+
+    put_idles(11);
+    put_start(lane);
+    repeat (3) put(XG_PREAMBLE, 0);
+    check_lane((lane + 4) % 8);
+    put(XG_START, 1);
+    if (whole) repeat ((kind == 2) ? 5 : 6) put(XG_PREAMBLE, 0);
+    else repeat ((kind == 2) ? 1 : 2) put(XG_PREAMBLE, 0);
+    if (kind == 0) begin
+      put(SMD_E, 0);
+    end else if (kind == 1) begin
+      put(SMD_S[fc], 0);
+    end else begin
+      put(SMD_C[fc], 0);
+      put(FRAG_CNT[0], 0);
+    end
+    if (kind == 2) put_data(rest, fcs_of(f));
+    else put_data(f, fcs_of(f));
+    put(XG_TERM, 1);
+    case_drops.push_back(DROP_XGMII_ERR);
+
+    // the frame in reassembly survives a continuation cut before its SMD
+    if (kind == 2) begin
+      put_mpacket(SMD_C[fc], FRAG_CNT[0], rest, fcs_of(f));
+      expect_good(f, 1, 2);
+    end
+  endtask
+
+  // /S/ at data byte at of a frame of len bytes (len to len + 3 for the FCS, len + 4 for the
+  // place of /T/), then a frame that would be good if the /S/ were taken
+  task automatic body_start_case(input int lane, input int len, input int at);
+    bytes_t f;
+    bytes_t g;
+    logic [31:0] crc;
+    f   = random_frame(len);
+    g   = random_frame(64 + $urandom % 64);
+    crc = fcs_of(f);
+    put_idles(11);
+    put_start(lane);
+    repeat (6) put(XG_PREAMBLE, 0);
+    put(SMD_E, 0);
+    for (int i = 0; i < at && i < len; i++) put(f[i], 0);
+    for (int i = len; i < at; i++) put(crc[8*(i-len)+:8], 0);
+    check_lane((lane + 4) % 8);
+    put(XG_START, 1);
+    repeat (6) put(XG_PREAMBLE, 0);
+    put(SMD_E, 0);
+    put_data(g, fcs_of(g));
+    put(XG_TERM, 1);
+    case_drops.push_back(DROP_XGMII_ERR);
+  endtask
+
+  // Two good express frames, the first ending in the given lane and the second /S/ at the
+  // first place in its lane after that
+  task automatic close_start_case(input int first_lane, input int end_lane, input int second_lane,
+                                  input int base);
+    bytes_t f;
+    bytes_t g;
+    int end_at;
+    int start_at;
+    f = random_frame(base + (end_lane - first_lane + 4) % 8);
+    g = random_frame(64 + $urandom % 64);
+    put_idles(11);
+    put_start(first_lane);
+    repeat (6) put(XG_PREAMBLE, 0);
+    put(SMD_E, 0);
+    put_data(f, fcs_of(f));
+    check_lane(end_lane);
+    end_at = wire_b.size();
+    put(XG_TERM, 1);
+    put_express(second_lane, g);
+    start_at = wire_b.size() - g.size() - 13;
+    if (start_at - end_at > 8) fail($sformatf("%s: second /S/ misplaced", lane_case));
+
+    expect_good(f, 0);
+    if (!start_ignored(first_lane, end_at, start_at)) expect_good(g, 0);
+  endtask
+
+  task automatic run_rx_start_lanes();
+    string kinds[3] = '{"express", "start", "continuation"};
+    string after;
+    int len;
+    direct = 1;
+    inject = 1;
+    block_respond_out = 1;
+
+    // second /S/ in lane 0 of a lane-4 preamble
+    for (int n = 0; n < 3; n++) begin
+      len = (n == 0) ? 64 : (n == 1) ? 65 + $urandom % 135 : 200;
+      begin_case($sformatf("lane-4 preamble /S/, %0d-byte frame", len));
+      header_start_case(0, 4, 0, len);
+      end_case();
+    end
+
+    // /S/ in the other start lane at every data byte it can reach, each FCS byte and the /T/
+    for (int lane = 0; lane <= 4; lane += 4) begin
+      for (int at = 4; at <= 100; at += 8) begin
+        for (len = (at < 100) ? 100 : 96; len <= 100; len++) begin
+          begin_case($sformatf("lane-%0d start, /S/ at byte %0d of %0d", lane, at, len));
+          body_start_case(lane, len, at);
+          end_case();
+        end
+      end
+    end
+
+    // next start within a word of the /T/
+    for (int end_lane = 0; end_lane < 8; end_lane++) begin
+      for (int n = 0; n < 2; n++) begin
+        int first_lane;
+        int second_lane;
+        first_lane  = (end_lane < 4 && n == 1) ? 0 : 4;
+        second_lane = (first_lane == 0) ? 4 : 0;
+        begin_case($sformatf(
+                   "lane-%0d start, /T/ in lane %0d, next /S/ in lane %0d",
+                   first_lane,
+                   end_lane,
+                   second_lane
+                   ));
+        close_start_case(first_lane, end_lane, second_lane, 64 + 8 * ($urandom % 16));
+        end_case();
+      end
+    end
+
+    // second /S/ at byte 4 of each header kind
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int lane = 0; lane <= 4; lane += 4) begin
+        for (int whole = 0; whole < 2; whole++) begin
+          len   = (kind == 2) ? 128 + $urandom % 72 : 64 + $urandom % 100;
+          after = whole ? "whole header" : "rest of header";
+          begin_case($sformatf(
+                     "%s, lane-%0d start, /S/ at byte 4, %s after it", kinds[kind], lane, after));
+          header_start_case(kind, lane, 1'(whole), len);
+          end_case();
+        end
+      end
+    end
+
+    $display("start lane cases: %0d, %0d failed", lane_cases, lane_failures);
+  endtask
+
   // Frames and checks of the traffic before a reset
   task automatic forget_traffic();
     ex_frames   = {};
@@ -889,6 +1172,9 @@
 
     end else if (test == "rx_header_control") begin
       run_rx_header_control();
+
+    end else if (test == "rx_start_lanes") begin
+      run_rx_start_lanes();
 
     end else begin
       fail($sformatf("unknown test %s", test));
