@@ -510,6 +510,9 @@
   longint       case_octets;
   int           case_assy_ok;
   int           case_frag_rx;
+  int           case_bad_verify;  // verify or respond ignored, counted in MM_SMD_ERR only
+  int           base_verify;
+  int           base_respond;
 
   task automatic begin_case(input string name);
     lane_case = name;
@@ -522,6 +525,9 @@
     case_octets = 0;
     case_assy_ok = 0;
     case_frag_rx = 0;
+    case_bad_verify = 0;
+    base_verify = verify_pulses;
+    base_respond = w_respond;
   endtask
 
   task automatic expect_good(input bytes_t f, input bit pre, input int mpackets = 1);
@@ -573,7 +579,7 @@
     send_wire();
     wait_cycles(100);
 
-    smd_errors  = 0;
+    smd_errors  = case_bad_verify;
     assy_errors = 0;
     foreach (case_drops[i]) begin
       if (case_drops[i] == DROP_SMD) smd_errors++;
@@ -607,6 +613,9 @@
     if (rx_octets - base_octets != case_octets)
       fail($sformatf(
            "%s: RX_OCTETS +%0d, expected +%0d", lane_case, rx_octets - base_octets, case_octets));
+    if (verify_pulses != base_verify || w_respond != base_respond)
+      fail($sformatf("%s: %0d verify taken, %0d respond sent", lane_case,
+                     verify_pulses - base_verify, w_respond - base_respond));
 
     lane_cases++;
     if (errors != base_errors) begin
@@ -718,7 +727,92 @@
     if (!start_ignored(first_lane, end_at, start_at)) expect_good(g, 0);
   endtask
 
+  // An SMD value that is none of the table's, nor a preamble byte
+  function automatic byte unsigned bad_smd();
+    byte unsigned b;
+    do b = 8'($urandom);
+    while (b == XG_PREAMBLE || b == SMD_E || b == SMD_V || b == SMD_R
+           || smd_index(b, SMD_S) >= 0 || smd_index(b, SMD_C) >= 0);
+    return b;
+  endfunction
+
+  // A first mPacket that is dropped or ignored before its end runs on in data bytes up to an
+  // /S/, which ends it and starts nothing, so the good frame behind that /S/ is not taken.
+  task automatic drop_start_case(input int kind, input int first_lane, input int second_lane);
+    bytes_t f;
+    bytes_t g;
+    int at;
+    f = random_frame(64 + $urandom % 64);
+    g = random_frame(64 + $urandom % 64);
+    put_idles(11);
+    put_start(first_lane);
+    case (kind)
+      0: begin  // bad SMD
+        repeat (6) put(XG_PREAMBLE, 0);
+        put(bad_smd(), 0);
+        foreach (f[i]) put(f[i], 0);
+        case_drops.push_back(DROP_SMD);
+      end
+      1: begin  // /E/ in the body
+        repeat (6) put(XG_PREAMBLE, 0);
+        put(SMD_E, 0);
+        at = $urandom % 60;
+        foreach (f[i]) begin
+          if (i == at) put(XG_ERROR, 1);
+          else put(f[i], 0);
+        end
+        case_drops.push_back(DROP_XGMII_ERR);
+      end
+      2: begin  // oversize
+        f = random_frame(MAX_FRAME + 1 + $urandom % 8);
+        repeat (6) put(XG_PREAMBLE, 0);
+        put(SMD_E, 0);
+        put_data(f, fcs_of(f));
+        case_drops.push_back(DROP_OVERSIZE);
+      end
+      3: begin  // continuation with no start
+        repeat (5) put(XG_PREAMBLE, 0);
+        put(SMD_C[$urandom%4], 0);
+        put(FRAG_CNT[0], 0);
+        foreach (f[i]) put(f[i], 0);
+        case_drops.push_back(DROP_NO_START);
+      end
+      4: begin  // verify cut short
+        repeat (6) put(XG_PREAMBLE, 0);
+        put(SMD_V, 0);
+        repeat (20) put(8'h00, 0);
+        while (wire_b.size() % 8 != second_lane) put(8'h00, 0);
+        case_bad_verify++;
+      end
+      default: begin  // /E/ in the preamble
+        at = 1 + $urandom % 6;
+        for (int i = 1; i <= 6; i++) begin
+          if (i == at) put(XG_ERROR, 1);
+          else put(XG_PREAMBLE, 0);
+        end
+        put(SMD_E, 0);
+        foreach (f[i]) put(f[i], 0);
+        case_drops.push_back(DROP_XGMII_ERR);
+      end
+    endcase
+
+    if (kind != 4) begin
+      repeat (1 + $urandom % 8) put(8'($urandom), 0);
+      while (wire_b.size() % 8 != second_lane) put(8'($urandom), 0);
+    end
+    check_lane(second_lane);
+    put(XG_START, 1);
+    repeat (6) put(XG_PREAMBLE, 0);
+    put(SMD_E, 0);
+    put_data(g, fcs_of(g));
+    put(XG_TERM, 1);
+  endtask
+
   task automatic run_rx_start_lanes();
+    string drop_kinds[6] = '{
+        "bad SMD", "/E/ in the body", "oversize", "continuation with no start",
+        "verify cut at its data", "/E/ in the preamble"
+    };
     string kinds[3] = '{"express", "start", "continuation"};
     string after;
     int len;
@@ -772,6 +866,25 @@
           begin_case($sformatf(
                      "%s, lane-%0d start, /S/ at byte 4, %s after it", kinds[kind], lane, after));
           header_start_case(kind, lane, 1'(whole), len);
+          end_case();
+        end
+      end
+    end
+
+    // /S/ after an early drop, in the lane of the first /S/ and in the other
+    cfg.mm_rx_enable = 1'b1;
+    for (int kind = 0; kind < 6; kind++) begin
+      for (int lane = 0; lane <= 4; lane += 4) begin
+        for (int same_lane = 1; same_lane >= 0; same_lane--) begin
+          int second_lane;
+          second_lane = same_lane ? lane : 4 - lane;
+          begin_case($sformatf(
+                     "%s, lane-%0d start, /S/ in lane %0d after the drop",
+                     drop_kinds[kind],
+                     lane,
+                     second_lane
+                     ));
+          drop_start_case(kind, lane, second_lane);
           end_case();
         end
       end
