@@ -14,6 +14,7 @@ void tsn_rx_reset(tsn_rx_t *rx, int mid_frame_unknown) {
   rx->in_packet = 0;
   rx->bad_ctrl = 0;
   rx->skip_to_end = mid_frame_unknown;
+  rx->late_end = 0;
   rx->length = 0;
   rx->gap = 0;
   rx->gap_valid = 0;
@@ -268,14 +269,23 @@ static void rx_fault_start(tsn_rx_t *rx, int code) {
   rx->gap_valid = 0;
 }
 
+/* An mPacket that started in lane 4 and ends in lanes 4 to 7 makes the receiver pass over an
+ * /S/ in lane 0 of the next word */
+static void rx_end_at(tsn_rx_t *rx, int64_t cycle, int end, int lane) {
+  rx_packet_end(rx, cycle, end);
+  if (rx->start_lane == 4 && lane >= 4) rx->late_end = 1;
+}
+
 void tsn_rx_word(tsn_rx_t *rx, uint64_t data, uint8_t ctrl, int64_t cycle) {
   int lane, fault = 0;
+  int late = rx->late_end;
   uint8_t d[8];
   int c[8];
   for (lane = 0; lane < 8; lane++) {
     d[lane] = (uint8_t)(data >> (8 * lane));
     c[lane] = (ctrl >> lane) & 1;
   }
+  rx->late_end = 0;
 
   for (lane = 0; lane < 8; lane++) {
     /* fault ordered set */
@@ -283,7 +293,7 @@ void tsn_rx_word(tsn_rx_t *rx, uint64_t data, uint8_t ctrl, int64_t cycle) {
         !c[lane + 2] && !c[lane + 3] && d[lane + 1] == 0 && d[lane + 2] == 0 &&
         (d[lane + 3] == 1 || d[lane + 3] == 2)) {
       int code = d[lane + 3] == 1 ? LINK_LOCAL : LINK_REMOTE;
-      if (rx->in_packet) rx_packet_end(rx, cycle, END_FAULT);
+      if (rx->in_packet) rx_end_at(rx, cycle, END_FAULT, lane);
       if (rx->skip_to_end) rx->skip_to_end = 0;
       if (rx->link != code) rx_fault_start(rx, code);
       fault = 1;
@@ -309,7 +319,8 @@ void tsn_rx_word(tsn_rx_t *rx, uint64_t data, uint8_t ctrl, int64_t cycle) {
     }
 
     if (!rx->in_packet) {
-      if (c[lane] && d[lane] == XG_START) {
+      /* the start after a late end is not taken, and its mPacket counts as gap */
+      if (c[lane] && d[lane] == XG_START && !(lane == 0 && late)) {
         rx->in_packet = 1;
         rx->length = 0;
         rx->bad_ctrl = 0;
@@ -325,7 +336,7 @@ void tsn_rx_word(tsn_rx_t *rx, uint64_t data, uint8_t ctrl, int64_t cycle) {
       if (rx->length < TSN_MAX_BYTES + 32) rx->bytes[rx->length] = d[lane];
       rx->length++;
     } else if (d[lane] == XG_TERM) {
-      rx_packet_end(rx, cycle, END_TERM);
+      rx_end_at(rx, cycle, END_TERM, lane);
       rx->gap = 1;
     } else if (d[lane] == XG_ERROR) {
       /* the lane keeps its place, so the byte count and the CRC see the error value */
@@ -336,7 +347,7 @@ void tsn_rx_word(tsn_rx_t *rx, uint64_t data, uint8_t ctrl, int64_t cycle) {
     } else {
       if (!rx->bad_ctrl) rx->err_pos = rx->length;
       rx->bad_ctrl = 1;
-      rx_packet_end(rx, cycle, END_CTRL);
+      rx_end_at(rx, cycle, END_CTRL, lane);
       rx->gap = 1;
     }
   }
@@ -359,7 +370,9 @@ void tsn_tx_init(tsn_tx_t *tx, int port) {
 
 int tsn_tx_free(const tsn_tx_t *tx) { return TSN_TXQ - tx->count; }
 
-int tsn_tx_idle(const tsn_tx_t *tx) { return tx->count == 0 && tx->lane_pos >= tx->lane_len; }
+int tsn_tx_idle(const tsn_tx_t *tx) {
+  return tx->count == 0 && tx->lane_pos >= tx->lane_len && tx->raw_pos >= tx->raw_len;
+}
 
 tsn_txmp_t *tsn_tx_push(tsn_tx_t *tx) {
   tsn_txmp_t *mp;
@@ -372,8 +385,58 @@ tsn_txmp_t *tsn_tx_push(tsn_tx_t *tx) {
   mp->error_at = -1;
   mp->pre_ctrl_at = -1;
   mp->cut_at = -1;
+  mp->lane4 = 0;
   mp->tag = -1;
   return mp;
+}
+
+/* RAW LANES */
+int tsn_tx_raw(tsn_tx_t *tx, uint8_t data, int ctrl) {
+  if (tx->raw_len >= TSN_RAW_LANES) return 0;
+  tx->raw_data[tx->raw_len] = data;
+  tx->raw_ctrl[tx->raw_len] = (uint8_t)(ctrl != 0);
+  tx->raw_len++;
+  return 1;
+}
+
+/* Idle up to the next lane of that number */
+void tsn_tx_raw_idle(tsn_tx_t *tx, int lane) {
+  while (tx->raw_len % 8 != (lane & 7))
+    if (!tsn_tx_raw(tx, XG_IDLE, 1)) return;
+}
+
+void tsn_tx_raw_bytes(tsn_tx_t *tx, const uint8_t *data, int len) {
+  int i;
+  for (i = 0; i < len; i++) tsn_tx_raw(tx, data[i], 0);
+}
+
+int tsn_tx_raw_lane(const tsn_tx_t *tx) { return tx->raw_len % 8; }
+
+/* One raw word; the gap is counted as the receiver counts it */
+static void tx_raw_word(tsn_tx_t *tx, uint64_t *data, uint8_t *ctrl) {
+  int lane;
+  uint64_t d = 0;
+  uint8_t c = 0;
+  for (lane = 0; lane < 8; lane++) {
+    uint8_t byte = XG_IDLE;
+    int is_ctrl = 1;
+    if (tx->raw_pos < tx->raw_len) {
+      byte = tx->raw_data[tx->raw_pos];
+      is_ctrl = tx->raw_ctrl[tx->raw_pos];
+      tx->raw_pos++;
+    }
+    if (is_ctrl && byte == XG_TERM)
+      tx->gap = 1;
+    else if (is_ctrl && byte == XG_IDLE)
+      tx->gap++;
+    else
+      tx->gap = 0;
+    d |= (uint64_t)byte << (8 * lane);
+    if (is_ctrl) c |= (uint8_t)(1u << lane);
+  }
+  if (tx->raw_pos >= tx->raw_len) tx->raw_pos = tx->raw_len = 0;
+  *data = d;
+  *ctrl = c;
 }
 
 static void lanes_put(tsn_tx_t *tx, uint8_t data, int ctrl) {
@@ -450,6 +513,11 @@ int tsn_tx_word(tsn_tx_t *tx, uint64_t *data, uint8_t *ctrl) {
   int lane, done = -1;
   uint64_t d = 0;
   uint8_t c = 0;
+  if (tx->raw_pos < tx->raw_len && tx->lane_pos >= tx->lane_len && !tx->fault &&
+      (tx->raw_pos > 0 || tx->gap >= tx->ifg + tx->min_gap_extra)) {
+    tx_raw_word(tx, data, ctrl);
+    return -1;
+  }
   for (lane = 0; lane < 8; lane++) {
     uint8_t byte = XG_IDLE;
     int is_ctrl = 1;
@@ -467,7 +535,8 @@ int tsn_tx_word(tsn_tx_t *tx, uint64_t *data, uint8_t *ctrl) {
       lane += 3;
       tx->gap = 0;
       continue;
-    } else if ((lane == 0 || lane == 4) && tx->count > 0 && tx_may_start(tx)) {
+    } else if (tx->count > 0 && tx->raw_len == 0 &&
+               (lane == 4 || (lane == 0 && !tx->queue[tx->head].lane4)) && tx_may_start(tx)) {
       const tsn_txmp_t *mp = &tx->queue[tx->head];
       tx_layout(tx, mp);
       tx->pending_tag = mp->tag;

@@ -106,6 +106,7 @@ struct tsn_rx {
   int bad_ctrl;
   int err_pos;       /* byte of the first control character inside the mPacket */
   int skip_to_end;
+  int late_end;      /* a lane-4 mPacket ended in lanes 4 to 7 of the last word */
   int length;
   uint8_t bytes[TSN_MAX_BYTES + 64];
   int start_lane;
@@ -142,6 +143,7 @@ void tsn_rx_word(tsn_rx_t *rx, uint64_t data, uint8_t ctrl, int64_t cycle);
 /* MAC MERGE TRANSMITTER of the link partner
  * Serializes mPackets into XGMII words, start in lane 0 or 4 and the deficit idle count. */
 #define TSN_TXQ 256
+#define TSN_RAW_LANES 16384
 
 typedef struct {
   int kind;          /* MP_* */
@@ -159,6 +161,7 @@ typedef struct {
   int pre_ctrl;
   int cut_at;        /* >= 0: the mPacket stops after this many data bytes */
   int cut_fault;     /* after the cut: 1 local fault, 2 remote fault, else /E/ /T/ */
+  int lane4;         /* the /S/ waits for lane 4 */
   int tag;           /* owner's reference, returned when the mPacket leaves */
 } tsn_txmp_t;
 
@@ -177,6 +180,10 @@ typedef struct {
   int min_gap_extra; /* extra idle bytes after every mPacket */
   uint64_t sent_mpackets;
   int pending_tag;
+  /* raw lanes, sent word by word from lane 0 */
+  uint8_t raw_data[TSN_RAW_LANES];
+  uint8_t raw_ctrl[TSN_RAW_LANES];
+  int raw_len, raw_pos;
 } tsn_tx_t;
 
 void tsn_tx_init(tsn_tx_t *tx, int port);
@@ -186,6 +193,12 @@ int tsn_tx_idle(const tsn_tx_t *tx);
 /* Next word; returns the tag of an mPacket whose last byte left, else -1 */
 int tsn_tx_word(tsn_tx_t *tx, uint64_t *data, uint8_t *ctrl);
 void tsn_txmp_seal(tsn_txmp_t *mp);
+/* Raw lanes go out ahead of the queue, from lane 0 of the first word after the nominal gap,
+ * and are padded with idle to a whole word */
+int tsn_tx_raw(tsn_tx_t *tx, uint8_t data, int ctrl);
+void tsn_tx_raw_idle(tsn_tx_t *tx, int lane);
+void tsn_tx_raw_bytes(tsn_tx_t *tx, const uint8_t *data, int len);
+int tsn_tx_raw_lane(const tsn_tx_t *tx);
 
 /* FORWARDING MODEL */
 enum { RT_KEEP = 0, RT_INSERT = 1, RT_REMOVE = 2 };

@@ -633,7 +633,29 @@ void tb_inject(int port, int kind, int param) {
       mp->pre_ctrl_at = param & 7;
       mp->pre_ctrl = (param >> 8) & 0xFF;
       break;
+    case INJ_LANE4: mp->lane4 = 1; break;
   }
+}
+
+/* RAW XGMII LANES OF THE LINK PARTNER */
+void tb_raw(int port, int value, int ctrl) {
+  if (!tsn_tx_raw(&ports[port].ptx, (uint8_t)value, ctrl))
+    bench_error("raw lanes of port %d full", port, 0, 0);
+}
+
+void tb_raw_idle(int port, int lane) { tsn_tx_raw_idle(&ports[port].ptx, lane); }
+
+int tb_raw_lane(int port) { return tsn_tx_raw_lane(&ports[port].ptx); }
+
+/* Bytes from..to of a frame followed by its FCS, to < 0 for all of them */
+void tb_raw_frame(int port, int handle, int from, int to) {
+  bframe_t *b = &bframes[handle];
+  uint8_t fcs[4];
+  int i;
+  tsn_put_fcs(fcs, tsn_fcs(b->bytes, b->len));
+  if (to < 0 || to > b->len + 4) to = b->len + 4;
+  for (i = from; i < to; i++) tb_raw(port, i < b->len ? b->bytes[i] : fcs[i - b->len], 0);
+  b->sent_cycle = now;
 }
 
 /* Fault ordered sets from the link partner: 0 none, 1 local, 2 remote */

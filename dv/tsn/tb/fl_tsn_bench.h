@@ -13,7 +13,8 @@ enum {
   INJ_CUT_FAULT = 6, /* mPacket ends after param data bytes and local faults follow */
   INJ_FRAME_COUNT = 7,
   INJ_FRAG_COUNT = 8,
-  INJ_PREAMBLE = 9   /* control character param >> 8 in place of preamble byte param & 7 */
+  INJ_PREAMBLE = 9,  /* control character param >> 8 in place of preamble byte param & 7 */
+  INJ_LANE4 = 10     /* /S/ in lane 4 */
 };
 
 #endif

@@ -63,6 +63,22 @@ package fl_tsn_tb_pkg;
     input int kind,
     input int param
   );
+  import "DPI-C" function void tb_raw(
+    input int port,
+    input int value,
+    input int ctrl
+  );
+  import "DPI-C" function void tb_raw_idle(
+    input int port,
+    input int lane
+  );
+  import "DPI-C" function int tb_raw_lane(input int port);
+  import "DPI-C" function void tb_raw_frame(
+    input int port,
+    input int handle,
+    input int from,
+    input int to
+  );
   import "DPI-C" function void tb_fault(
     input int port,
     input int mode
@@ -193,6 +209,14 @@ package fl_tsn_tb_pkg;
   localparam int INJ_FRAME_COUNT = 7;
   localparam int INJ_FRAG_COUNT = 8;
   localparam int INJ_PREAMBLE = 9;
+  localparam int INJ_LANE4 = 10;
+
+  // XGMII characters and SMD-E
+  localparam int XG_IDLE = 8'h07;
+  localparam int XG_START = 8'hFB;
+  localparam int XG_TERM = 8'hFD;
+  localparam int XG_ERROR = 8'hFE;
+  localparam int SMD_E = 8'hD5;
 
   // model port fields
   localparam int PF_ENABLE = 0;

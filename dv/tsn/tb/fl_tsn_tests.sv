@@ -143,6 +143,7 @@ package fl_tsn_tests_pkg;
         "rx_errors": t_rx_errors();
         "rx_errors_reassembly": t_rx_errors_reassembly();
         "preamble_control": t_preamble_control();
+        "start_lanes": t_start_lanes();
         "rx_preempted": t_rx_preempted(64);
         "rx_preempted_short": t_rx_preempted(1);
         "rx_pmac_off": t_rx_pmac_off();
@@ -535,62 +536,257 @@ package fl_tsn_tests_pkg;
       finish_traffic();
     endtask
 
-    // A control character in place of one of the six 0x55 of an express mPacket, /S/ in lane 0.
-    // The fault is at that byte, ahead of the SMD, so only XGMII_ERR may count. Each mPacket
-    // starts from idle, which puts its /S/ in lane 0. The second /S/ goes in lane 4, the only
-    // other lane a start may take.
+    // DROP(XGMII_ERR), DROP(SMD), MM_SMD_ERR and RX_FRAMES of a port
+    task automatic preamble_counts(int port, output int value[4]);
+      rd("DROP", port, 5, value[0]);
+      rd("DROP", port, 6, value[1]);
+      rd("MM_SMD_ERR", port, 0, value[2]);
+      rd("RX_FRAMES", port, 0, value[3]);
+    endtask
+
+    // A control character in place of one of the six 0x55 of an express mPacket, started in lane
+    // 0 and in lane 4. The fault is at that byte, ahead of the SMD, so only XGMII_ERR may count.
+    // A second /S/ is placed at preamble byte 4, which falls in lane 4 after a lane-0 start and in
+    // lane 0 of the next word after a lane-4 start, the only lanes a start may take.
     task automatic t_preamble_control();
       int chars[3] = '{8'hFE, 8'h07, 8'hFB};
       string names[3] = '{"/E/", "/I/", "/S/"};
+      string counters[4] = '{"DROP(XGMII_ERR)", "DROP(SMD)", "MM_SMD_ERR", "RX_FRAMES"};
+      int step[4] = '{1, 0, 0, 1};
       int p = 2;
       int d = 5;
-      int xgmii;
-      int smd;
-      int smd_err;
-      int frames;
+      int core[4];
+      int spec[4];
       start();
       basic_setup();
-      rd("DROP", p, 5, xgmii);
-      rd("DROP", p, 6, smd);
-      rd("MM_SMD_ERR", p, 0, smd_err);
-      rd("RX_FRAMES", p, 0, frames);
-      for (int round = 0; round < 18; round++) begin
+      preamble_counts(p, core);
+      spec = core;
+      for (int round = 0; round < 36; round++) begin
+        int lane = round < 18 ? 0 : 4;
         int kind = round % 3;
-        int at = kind == 2 ? 4 : 1 + round / 3;
+        int at = kind == 2 ? 4 : 1 + round % 18 / 3;
         int bad = frame(p, 64, station(d));
         int good = frame(p, random_len(), station(d));
-        int value;
-        string what = $sformatf("%s in place of preamble byte %0d", names[kind], at);
+        int value[4];
+        bit model_ok = 1;
+        string what = $sformatf(
+            "lane-%0d start, %s in place of preamble byte %0d", lane, names[kind], at
+        );
 
         while (!tb_sent_all()) wait_cycles(8);
         wait_cycles($urandom_range(8, 20));
         tb_send_express(p, bad);
         tb_inject(p, INJ_PREAMBLE, (chars[kind] << 8) | at);
+        if (lane == 4) tb_inject(p, INJ_LANE4, 0);
         send(p, good);
         drain(20000, 100);
-        xgmii++;
-        frames++;
 
-        // spec first, then the model against it
-        rd("DROP", p, 5, value);
-        if (value != xgmii)
-          error($sformatf("%s: DROP(XGMII_ERR) %0d, expected %0d", what, value, xgmii));
-        rd("DROP", p, 6, value);
-        if (value != smd) error($sformatf("%s: DROP(SMD) %0d, expected %0d", what, value, smd));
-        rd("MM_SMD_ERR", p, 0, value);
-        if (value != smd_err)
-          error($sformatf("%s: MM_SMD_ERR %0d, expected %0d", what, value, smd_err));
-        rd("RX_FRAMES", p, 0, value);
-        if (value != frames)
-          error($sformatf("%s: RX_FRAMES %0d, expected %0d", what, value, frames));
-        if (tb_expect(p, EX_DROP + 5) != xgmii || tb_expect(p, EX_DROP + 6) != smd ||
-            tb_expect(p, EX_MM + 2) != smd_err || tb_expect(p, EX_RX_FRAMES) != frames)
+        // The core is judged on this case alone, so that one fault does not repeat in every
+        // later case. The model must follow the specification throughout.
+        preamble_counts(p, value);
+        for (int i = 0; i < 4; i++) begin
+          if (value[i] != core[i] + step[i])
+            error($sformatf(
+                  "%s: %s %0d, expected %0d", what, counters[i], value[i], core[i] + step[i]));
+          core[i] = value[i];
+          spec[i] += step[i];
+        end
+        if (tb_expect(p, EX_DROP + 5) != spec[0]) model_ok = 0;
+        if (tb_expect(p, EX_DROP + 6) != spec[1]) model_ok = 0;
+        if (tb_expect(p, EX_MM + 2) != spec[2]) model_ok = 0;
+        if (tb_expect(p, EX_RX_FRAMES) != spec[3]) model_ok = 0;
+        if (!model_ok)
           error($sformatf("%s: model counts XGMII_ERR %0d, SMD %0d, MM_SMD_ERR %0d, RX_FRAMES %0d",
                           what, tb_expect(p, EX_DROP + 5), tb_expect(p, EX_DROP + 6),
                           tb_expect(p, EX_MM + 2), tb_expect(p, EX_RX_FRAMES)));
         if (tb_frame_model(bad) >= 0) error($sformatf("%s: the model received the frame", what));
         if (!((tb_frame_delivered(good) >> d) & 1))
           error($sformatf("the frame after the %s never left", what));
+      end
+      finish_traffic();
+    endtask
+
+    // RAW LANES
+    // /S/ in a lane, six 0x55 and SMD-E
+    task automatic raw_start(int port, int lane);
+      tb_raw_idle(port, lane);
+      tb_raw(port, XG_START, 1);
+      repeat (6) tb_raw(port, 8'h55, 0);
+      tb_raw(port, SMD_E, 0);
+    endtask
+
+    // Length with FCS of an express frame, 64 to 199 bytes, that puts its /T/ in a lane
+    function automatic int len_to_end(int start_lane, int end_lane);
+      return 8 * $urandom_range(8, 24) + ((end_lane - start_lane) & 7);
+    endfunction
+
+    function automatic void raw_at(int port, int lane, string what);
+      int placed = tb_raw_lane(port);
+      if (placed != lane)
+        error($sformatf("%s: bench placed lane %0d, meant %0d", what, placed, lane));
+    endfunction
+
+    // RECEIVE COUNTERS
+    // RX_FRAMES, RX_OCTETS, DROP(1) to DROP(18), MM_ASSY_OK, MM_ASSY_ERR, MM_SMD_ERR, MM_FRAG_RX
+    localparam int RX_COUNTS = 24;
+
+    function automatic string rx_count_name(int i);
+      string mm[4] = '{"MM_ASSY_OK", "MM_ASSY_ERR", "MM_SMD_ERR", "MM_FRAG_RX"};
+      if (i == 0) return "RX_FRAMES";
+      if (i == 1) return "RX_OCTETS";
+      if (i < 20) return $sformatf("DROP(%0d)", i - 1);
+      return mm[i-20];
+    endfunction
+
+    task automatic rx_counts(int port, output longint core[RX_COUNTS],
+                             output longint model[RX_COUNTS]);
+      int value;
+      string mm[4] = '{"MM_ASSY_OK", "MM_ASSY_ERR", "MM_SMD_ERR", "MM_FRAG_RX"};
+      rd("RX_FRAMES", port, 0, value);
+      core[0] = longint'(unsigned'(value));
+      rd("RX_OCTETS", port, 0, value);
+      core[1] = longint'(unsigned'(value));
+      for (int r = 1; r <= 18; r++) begin
+        rd("DROP", port, r, value);
+        core[1+r] = longint'(unsigned'(value));
+      end
+      for (int m = 0; m < 4; m++) begin
+        rd(mm[m], port, 0, value);
+        core[20+m] = longint'(unsigned'(value));
+      end
+      model[0] = tb_expect(port, EX_RX_FRAMES);
+      model[1] = tb_expect(port, EX_RX_OCTETS);
+      for (int r = 1; r <= 18; r++) model[1+r] = tb_expect(port, EX_DROP + r);
+      for (int m = 0; m < 4; m++) model[20+m] = tb_expect(port, EX_MM + m);
+    endtask
+
+    // One case of start_lanes: the counters moved as the specification says, in the core and in
+    // the model, the frames received left by their port and the others were never received
+    task automatic start_case_check(int port, int dest, string what, int received[$], int lost[$],
+                                    int xgmii, longint core_before[RX_COUNTS],
+                                    longint model_before[RX_COUNTS]);
+      longint core [RX_COUNTS];
+      longint model[RX_COUNTS];
+      longint want [RX_COUNTS];
+      foreach (want[i]) want[i] = 0;
+      foreach (received[k]) begin
+        want[0]++;
+        want[1] += tb_frame_len(received[k]) + 4;
+      end
+      want[1+5] = xgmii;
+
+      rx_counts(port, core, model);
+      for (int i = 0; i < RX_COUNTS; i++) begin
+        string  name = rx_count_name(i);
+        longint moved = core[i] - core_before[i];
+        longint model_moved = model[i] - model_before[i];
+        if (moved != want[i])
+          error($sformatf("%s: %s moved by %0d, expected %0d", what, name, moved, want[i]));
+        if (model_moved != want[i])
+          error($sformatf(
+                "%s: the model moves %s by %0d, expected %0d", what, name, model_moved, want[i]));
+      end
+
+      foreach (received[k]) begin
+        int bytes = tb_frame_len(received[k]) + 4;
+        if (!((tb_frame_delivered(received[k]) >> dest) & 1))
+          error($sformatf(
+                "%s: frame %0d of %0d bytes never left port %0d", what, received[k], bytes, dest));
+      end
+      foreach (lost[k])
+        if (tb_frame_model(lost[k]) >= 0)
+          error($sformatf("%s: the model received frame %0d", what, lost[k]));
+    endtask
+
+    // Starts in lane 4, and starts inside or right after an mPacket, laid out lane by lane. Every
+    // case is followed by a good frame from the link partner.
+    task automatic t_start_lanes();
+      string names[6] = '{
+          "second /S/ in lane 0 of a lane-4 preamble",
+          "/S/ in lane 0 of a lane-4 mPacket",
+          "/S/ in lane 4 of a lane-0 mPacket",
+          "/S/ in lane 0 of the word after a lane-4 mPacket",
+          "/S/ in lane 4 after a lane-0 mPacket",
+          "/S/ in lane 0 of the word after a lane-4 mPacket"
+      };
+      start();
+      basic_setup();
+      for (int round = 0; round < 4; round++) begin
+        for (int kind = 0; kind < 6; kind++) begin
+          int p = (2 * round + kind) % PORTS;
+          int d = (p + 3) % PORTS;
+          int first;
+          int second = frame(p, $urandom_range(64, 200), station(d));
+          int good = frame(p, random_len(), station(d));
+          int lane = kind == 2 || kind == 4 ? 0 : 4;
+          int xgmii = 0;
+          int received[$];
+          int lost[$];
+          longint core_before[RX_COUNTS];
+          longint model_before[RX_COUNTS];
+          int errors_before = errors + tb_errors();
+          string what = $sformatf("round %0d, %s", round, names[kind]);
+
+          while (!tb_sent_all()) wait_cycles(8);
+          rx_counts(p, core_before, model_before);
+          repeat (8 * $urandom_range(0, 2)) tb_raw(p, XG_IDLE, 1);
+
+          case (kind)
+            0: begin  // in place of preamble byte 4, SMD-E after it
+              first = frame(p, $urandom_range(64, 200), station(d));
+              tb_raw_idle(p, 4);
+              tb_raw(p, XG_START, 1);
+              repeat (3) tb_raw(p, 8'h55, 0);
+              raw_at(p, 0, what);
+              tb_raw(p, XG_START, 1);
+              repeat (2) tb_raw(p, 8'h55, 0);
+              tb_raw(p, SMD_E, 0);
+              tb_raw_frame(p, first, 0, -1);
+              tb_raw(p, XG_TERM, 1);
+              lost.push_back(first);
+              xgmii = 1;
+            end
+            1, 2: begin  // a whole good mPacket from the /S/ on
+              first = frame(p, $urandom_range(96, 200), station(d));
+              raw_start(p, lane);
+              tb_raw_frame(p, first, 0, 8 * $urandom_range(2, 10) + 4);
+              raw_at(p, 4 - lane, what);
+              raw_start(p, 4 - lane);
+              tb_raw_frame(p, second, 0, -1);
+              tb_raw(p, XG_TERM, 1);
+              lost.push_back(first);
+              lost.push_back(second);
+              xgmii = 1;
+            end
+            default: begin
+              int late = kind == 3;
+              int end_lane = (late ? 4 : 0) + round;
+              what  = $sformatf("%s, /T/ in lane %0d", what, end_lane);
+              first = frame(p, len_to_end(lane, end_lane), station(d));
+              raw_start(p, lane);
+              tb_raw_frame(p, first, 0, -1);
+              raw_at(p, end_lane, what);
+              tb_raw(p, XG_TERM, 1);
+              raw_start(p, 4 - lane);
+              tb_raw_frame(p, second, 0, -1);
+              tb_raw(p, XG_TERM, 1);
+              received.push_back(first);
+              if (late) lost.push_back(second);
+              else received.push_back(second);
+            end
+          endcase
+          send(p, good);
+          received.push_back(good);
+          drain(8000, 100);
+          start_case_check(p, d, what, received, lost, xgmii, core_before, model_before);
+
+          // A copy that never left would hold every later drain to its limit, so once reported
+          // it is no longer expected.
+          if (errors + tb_errors() > errors_before) begin
+            $display("start_lanes: case failed, %s", what);
+            tb_forget_pending();
+          end
+        end
       end
       finish_traffic();
     endtask
