@@ -491,6 +491,7 @@
            "CNT_MM_ASSY_ERR %0d, expected %0d", rx_events[CNT_MM_ASSY_ERR], h_assy_errors));
     $display("header cases: %0d drops, %0d SMD errors", want_drops.size(), h_smd_errors);
   endtask
+  `include "tb_mac_enum.svh"
 
   // Frames and checks of the traffic before a reset
   task automatic forget_traffic();
@@ -884,6 +885,9 @@
 
     end else if (test == "rx_header_control") begin
       run_rx_header_control();
+
+    end else if (test == "rx_start_enum") begin
+      run_rx_start_enum();
 
     end else begin
       fail($sformatf("unknown test %s", test));
