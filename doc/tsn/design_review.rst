@@ -90,3 +90,51 @@ Plan review
      - minor
      - The invariant allows discarding a number outside the window.
      - ``tsn_frer_rcvy/rogue``
+
+Receive start review
+--------------------
+
+The receive aligner was changed after a defect report: a second /S/ in the
+preamble of a lane-4 mPacket made the aligner restart on it, so the frame
+counted as an SMD fault of a new mPacket. The plan of the change (the
+aligner follows whether its output is inside an mPacket and realigns only
+outside one) was reviewed in the same way, with the specification and the
+plan only. The reviewer checked its cases on a small model of the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - ``/S/ 55 55 55 55 55 55 00`` (bad SMD), then ``/S/``, six 0x55,
+       SMD-E and a good frame in the next word. The decoder goes idle at
+       the header fault and takes the second /S/ as a start, although it
+       lies inside the first mPacket. The same follows /E/, OVERSIZE,
+       NO_START and an ignored verify, for a second /S/ in the lane of the
+       first one.
+     - major
+     - The aligner passes an /S/ that lies inside an mPacket on as /E/.
+       The decoder counts both as the same fault inside an mPacket and
+       ignores /E/ while idle.
+     - ``tsn_mac/rx_start_lanes``, ``tsn_mac/rx_start_enum``
+   * - S2
+     - A lane-4 mPacket ends in lane 4, then ``/S/ 55 55 55 /S/ 55 55 55``.
+       The text did not say whether the ignored lane-0 start opens an
+       mPacket, so the count of the frame after the lane-4 /S/ could not
+       be predicted.
+     - minor
+     - The specification states that a start that is not taken opens no
+       mPacket and the next /S/ in either lane is taken.
+     - ``tsn_mac/rx_start_enum``
+   * - S3
+     - A verify mPacket cut by an /S/. Row 5 of the drop table reads
+       XGMII_ERR, the verify rules MM_SMD_ERR.
+     - minor
+     - The specification states that a verify or respond mPacket with a
+       fault counts MM_SMD_ERR only.
+     - ``tsn_mac/rx_start_lanes``

@@ -127,20 +127,21 @@ either start lane. The transmitter starts frames in lane 0 or lane 4 and
 keeps the inter-frame gap with the deficit idle count of IEEE 802.3 clause
 46: every gap is 9 to 15 bytes and they average 12.
 
-An mPacket runs from its /S/ up to the first control character after it
-other than /E/, which is its /T/ or the fault that ends it. A receiver
-takes an /S/ in lane 0 or lane 4 only outside an mPacket. An /S/ inside an
-mPacket, in either lane and whatever lane the mPacket started in, ends it
-as a fault like any other control character and starts nothing. This holds
-also where the mPacket was already dropped for an earlier fault, and then
-nothing more is counted. The bytes after it are ignored up to the next /S/.
+An mPacket runs from its /S/ to the first control character after it other
+than /E/, that character included, which is its /T/ or the fault that ends
+it. A receiver takes an /S/ in lane 0 or lane 4 only outside an mPacket.
+An /S/ inside an mPacket, in either lane and whatever lane the mPacket
+started in, ends it as a fault like any other control character and starts
+nothing. This holds also where the mPacket was already dropped for an
+earlier fault, and then nothing more is counted. The bytes after it are
+ignored up to the next /S/.
 
 One start outside an mPacket is also ignored. When an mPacket that started
-in lane 4 ends in lanes 4 to 7 of a word, an /S/ in lane 0 of the next
-word is not taken and opens no mPacket, so its bytes are ignored up to the
-next /S/ in either lane, which is taken. Such a start comes at most four
-bytes after the end of the mPacket before it, where a transmitter keeps at
-least nine.
+in lane 4 ends in lanes 4 to 7 of a word (its last character stands
+there), an /S/ in lane 0 of the next word is not taken and opens no
+mPacket, so its bytes are ignored up to the next /S/ in either lane, which
+is taken. Such a start comes at most four bytes after the end of the
+mPacket before it, where a transmitter keeps at least nine.
 
 mPackets
 ~~~~~~~~

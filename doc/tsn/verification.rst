@@ -101,8 +101,8 @@ checks. Seeds are fixed by the runner.
      - what it checks
    * - ``selftest``
      - the partner transmitter looped onto the reference receiver: CRC check
-       value, gaps and start lanes, reassembly, and each receive error with
-       its counter
+       value, gaps and start lanes, starts inside and right after an
+       mPacket, reassembly, and each receive error with its counter
    * - ``regs_reset``
      - reset values, an APB read and a write in the first cycle after
        reset, errors on unmapped, unaligned and read-only addresses
@@ -138,8 +138,14 @@ checks. Seeds are fixed by the runner.
        oversize reassembly, continuations with no start
    * - ``preamble_control``
      - /E/ or /I/ in place of each of the six preamble bytes 0x55 and a
-       second /S/ in lane 4, before SMD-E and a good 64-byte frame: one
-       XGMII_ERR drop each, and no SMD drop or MM_SMD_ERR
+       second /S/ in place of byte 4, before SMD-E and a good 64-byte
+       frame, after a lane-0 and after a lane-4 start: one XGMII_ERR drop
+       each, and no SMD drop or MM_SMD_ERR
+   * - ``start_lanes``
+     - /S/ inside an mPacket in either lane after either start lane, a
+       lane-0 /S/ right after a lane-4 mPacket that ends in lanes 4 to 7,
+       and starts right after ends that must be taken, the /T/ in every
+       lane; receive and MAC merge counters and every frame's fate
    * - ``rx_preempted``, ``rx_preempted_short``
      - preempted input frames in two to four fragments with express frames
        between, fragments of at least 64 bytes, and of any size
