@@ -94,12 +94,10 @@ Plan review
 Receive start review
 --------------------
 
-The receive aligner was changed after a defect report: a second /S/ in the
-preamble of a lane-4 mPacket made the aligner restart on it, so the frame
-counted as an SMD fault of a new mPacket. The plan of the change (the
+The plan for start characters in the receive aligner was reviewed in the
+same way, with the specification and the plan only. In that plan the
 aligner follows whether its output is inside an mPacket and realigns only
-outside one) was reviewed in the same way, with the specification and the
-plan only. The reviewer checked its cases on a small model of the plan.
+outside one. The reviewer checked its cases on a small model of the plan.
 
 .. list-table::
    :header-rows: 1
