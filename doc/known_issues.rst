@@ -63,10 +63,11 @@ Missed targets and features not yet built
        cycle n + 2, 2,640.5 ns at worst with PI 300 ns on seed 1. The
        cluster experiments inject backward faults only.
    * - CI time
-     - ``.ci/run`` of the release commit passed in 3,067 s (51 minutes)
-       pinned to 2 cores with every other job kept off them, inside CI's
-       limit but past the aim of 30 minutes, which only a machine with more
-       cores meets.
+     - ``.ci/run`` passes pinned to 2 cores with every other job kept off
+       them, in 3,067 s (51 minutes) for the release commit and in 4,062 s
+       (68 minutes) for a later commit on a machine with slower cores.
+       Both are inside CI's limit but past the aim of 30 minutes, which
+       only a machine with more cores meets.
    * - hold before placement
      - ``make synth`` of the whole design (the release's RTL) meets 425 MHz
        at WC (+381.3 ps), but its hold check at BC with the ideal clock is

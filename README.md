@@ -220,12 +220,18 @@ each of `exp1` to `exp6`, `exp5_standard` and `rate_correction` took 172 to
 | run | machine | tests | wall | CPU-seconds | result |
 |---|---|---|---|---|---|
 | commit 44e71b8 (both blocks), fresh clone, empty HOME, CI=true, in a cpuset of 2 cores that no other job used | 2 cores | 291 and 60 mutants | 3,067 s (51 min) | 6,004 | passes |
+| commit 7543436 (both blocks, Foula-TTE's RTL that of 44e71b8), the same way on another machine with slower cores | 2 cores | 294 and 60 mutants | 4,062 s (68 min) | 7,964 | passes |
 
 The other six cores of the machine ran synthesis, the gate-level steps and
 the Murphi models meanwhile. In this run the simulation builds took about
 20 minutes, the test stage 2,008 s and 2,973 CPU-s (the proofs run inside
 it), the mutants 358 s and 646 CPU-s, and Foula-TSN's stages 1,068 CPU-s.
-The aim of 30 minutes is met only on a machine with more cores.
+In the run of commit 7543436 the other six cores stayed idle. The test
+stage took 2,638 s and 4,137 CPU-s, the mutants 544 s and 745 CPU-s, and
+Foula-TSN's stages 1,314 CPU-s. The cluster suite, whose RTL and tests are
+those of commit 44e71b8, took 3,591 CPU-s against 2,468 there, so that
+machine's cores were about 1.45 times slower. The aim of 30 minutes is met
+only on a machine with more cores.
 
 #### Synthesis (`make synth`, ASAP7, slow corner WC, 425 MHz)
 
@@ -478,12 +484,13 @@ and `tsn-mutants-ci`. Failing tests listed in
 ### Measured results
 
 Figures come from the Foula-TSN stages of the 2-core `.ci/run` of commit
-44e71b8 (see Foula-TTE's CI time), unless a row says otherwise.
+7543436 (see Foula-TTE's CI time), unless a row says otherwise. Later
+commits change only documentation.
 
 | suite | tests | result |
 |---|---|---|
-| top level (`tsn_top`) | 57 | 53 pass, 4 fail (listed) |
-| unit: receive and transmit MACs (`tsn_mac`) | 22 | all pass |
+| top level (`tsn_top`) | 58 | 54 pass, 4 fail (listed) |
+| unit: receive and transmit MACs (`tsn_mac`) | 24 | 23 pass, 1 fails (listed) |
 | unit: ingress and forwarding (`tsn_fwd`) | 9 | all pass |
 | unit: buffer manager (`tsn_bufmgr`) | 13 | all pass |
 | unit: egress with the gate engine (`tsn_egress`) | 18 | all pass |
@@ -491,10 +498,12 @@ Figures come from the Foula-TSN stages of the 2-core `.ci/run` of commit
 | unit: sequence recovery (`tsn_frer_rcvy`) | 13 | all pass |
 | unit: registers (`tsn_regs`) | 11 | all pass |
 
-The four failures are two bench faults in the quota tests, whose drain ends
-while copies are still queued, and a DISCARDED count of one recovery
-instance that disagrees with the model in the two FRER tests. Each is in
-the known issues with what was found.
+The five failures are two bench faults in the quota tests, whose drain ends
+while copies are still queued, a DISCARDED count of one recovery instance
+that disagrees with the model in the two FRER tests, and in
+`tsn_mac/rx_start_enum` an express frame shorter than 64 bytes with a bad
+FCS that the receiver counts as RUNT where the specification gives FCS.
+Each is in the known issues with what was found.
 
 | figure | test | measured | target |
 |---|---|---|---|
@@ -507,8 +516,8 @@ the known issues with what was found.
 | express wait with preemption off, the MACs alone | `tsn_mac/latency_off` | 1,242.4 ns | 1,282.8 ns |
 | MAC merge link model | `make tsn-model` of commit 44e71b8, `mac_merge` | no error, 9,392,174 states | |
 | recovery pipeline model | `make tsn-model` of commit 44e71b8, `frer_recovery` | no error, 517,539 states | |
-| mutants, 30 rows | `make tsn-mutants-ci` | 23 killed (three by a second test), 3 shown equivalent with eqy, 2 waived, 2 survivors listed (M04, M15); 340 CPU-s | |
+| mutants, 30 rows | `make tsn-mutants-ci` | 23 killed (three by a second test), 3 shown equivalent with eqy, 2 waived, 2 survivors listed (M04, M15); 424 CPU-s | |
 
 No synthesis or layout of Foula-TSN has been run, so the 425 MHz target is
-not measured. Its stages took 1,068 CPU-s of the 2-core `.ci/run`, against
+not measured. Its stages took 1,314 CPU-s of the 2-core `.ci/run`, against
 a share of 2,400.
