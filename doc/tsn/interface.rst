@@ -576,6 +576,13 @@ the port's two readers sends it while preemption is active.
   offers a frame to the MAC, the offer stands until the MAC takes it. With
   preemption off an express frame therefore waits for at most the frame in
   progress.
+- **Reader change.** A frame that has left its queue stays with its reader
+  until the MAC has taken its last word, also when the preemption state or
+  ``TC_PREEMPT`` changes. Meanwhile the other reader does not take its
+  class. While preemption is not active, the express reader takes only
+  classes above those of the frames the preemptable reader holds, so such
+  a frame goes next in strict priority as if it were still the head of its
+  class.
 - **Order.** Copies of one class leave a port in the order they were
   queued.
 - **Release.** A copy is released when it has left its queue and its last
