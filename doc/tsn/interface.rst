@@ -315,7 +315,7 @@ An express frame becomes eligible when it is at the head of its class's
 queue, its gate is open and no higher class is eligible. With preemption
 active, the longest wait from eligibility to the /S/ of its mPacket is the
 rest of the longest preemptable frame that cannot be preempted, begun just
-before: 8 bytes of preamble, 63 + 64 x (1 + addFragSize) bytes of frame, 4
+before: 8 bytes of preamble, 59 + 64 x (1 + addFragSize) bytes of frame, 4
 bytes of FCS and a gap of up to 15 bytes. The bound adds 42 ns for the
 pipeline and the PCS's take quantum:
 
@@ -330,6 +330,9 @@ addFragSize   on the wire       bound
 
 With preemption off the express frame waits for a whole frame: at most
 8 + 1,528 + 15 bytes, 1,240.8 ns, plus the same 42 ns.
+The same whole-frame wait applies once after preemption becomes active, or
+after ``TC_PREEMPT`` makes a class preemptable, to a frame the express
+reader took before the change.
 
 Hold
 ~~~~
@@ -576,13 +579,14 @@ the port's two readers sends it while preemption is active.
   offers a frame to the MAC, the offer stands until the MAC takes it. With
   preemption off an express frame therefore waits for at most the frame in
   progress.
-- **Reader change.** A frame that has left its queue stays with its reader
-  until the MAC has taken its last word, also when the preemption state or
-  ``TC_PREEMPT`` changes. Meanwhile the other reader does not take its
-  class. While preemption is not active, the express reader takes only
-  classes above those of the frames the preemptable reader holds, so such
-  a frame goes next in strict priority as if it were still the head of its
-  class.
+- **Reader change.** A frame that has left its queue stays with its reader,
+  also when the preemption state or ``TC_PREEMPT`` changes. Until the MAC
+  starts it as an express frame or takes its last word, the other reader
+  does not take its class. While the preemptable reader holds such a frame
+  whose class is not preemptable at that moment (any class while
+  preemption is not active), the express reader takes only classes above
+  that class, so the frame goes next in strict priority as if it were
+  still the head of its class.
 - **Order.** Copies of one class leave a port in the order they were
   queued.
 - **Release.** A copy is released when it has left its queue and its last
