@@ -586,7 +586,9 @@ the port's two readers sends it while preemption is active.
   whose class is not preemptable at that moment (any class while
   preemption is not active), the express reader takes only classes above
   that class, so the frame goes next in strict priority as if it were
-  still the head of its class.
+  still the head of its class. A frame that a reader has selected but not
+  yet taken from its queue gives way as soon as the reader may no longer
+  take its class.
 - **Order.** Copies of one class leave a port in the order they were
   queued.
 - **Release.** A copy is released when it has left its queue and its last
