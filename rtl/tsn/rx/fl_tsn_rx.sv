@@ -111,6 +111,8 @@ module fl_tsn_rx
   fl_tsn_drop_e                close_exp_why_r;
   logic                        close_pre_r;
   fl_tsn_drop_e                close_pre_why_r;
+  logic            [   XW-1:0] kept_r;  // last word of the fragments so far, not yet sent
+  logic                        kept_valid_r;
   fl_tsn_link_e                link_r;
 
   state_e                      state_nxt;
@@ -134,6 +136,8 @@ module fl_tsn_rx
   fl_tsn_drop_e                close_exp_why_nxt;
   logic                        close_pre_nxt;
   fl_tsn_drop_e                close_pre_why_nxt;
+  logic            [   XW-1:0] kept_nxt;
+  logic                        kept_valid_nxt;
 
   logic                        word_valid_nxt;
   fl_tsn_rx_word_t             word_nxt;
@@ -275,7 +279,7 @@ module fl_tsn_rx
   assign seen_at_fault = seen_before + (LEN_W + 1)'(term_lane);
   assign oversize_word = (seen_before + (LEN_W + 1)'(WORD_BYTES)) >= (LEN_W + 1)'(OVERSIZE_AT);
   assign oversize_fault = seen_at_fault >= (LEN_W + 1)'(OVERSIZE_AT);
-  assign frag_end_good = mcrc_good && tail_n_r == WORD_BYTES;
+  assign frag_end_good = mcrc_good && (tail_n_r == WORD_BYTES || tail_n_r == 4'd0);
 
   logic                  body_drop;  // the mPacket in progress is dropped for a fault in its body
   fl_tsn_drop_e          body_why;
@@ -307,6 +311,8 @@ module fl_tsn_rx
     close_exp_why_nxt = close_exp_why_r;
     close_pre_nxt     = close_pre_r;
     close_pre_why_nxt = close_pre_why_r;
+    kept_nxt          = kept_r;
+    kept_valid_nxt    = kept_valid_r;
     fault_pending_nxt = fault_pending_r;
     word_valid_nxt    = 1'b0;
     word_nxt          = '0;
@@ -345,8 +351,8 @@ module fl_tsn_rx
           word_nxt.sop   = !exp_open_r;
           word_nxt.eop   = 1'b1;
           exp_open_nxt   = 1'b0;
-          if (exp_total < (LEN_W + 1)'(MIN_FRAME)) word_nxt.err = DROP_RUNT;
-          else if (!fcs_cur_good) word_nxt.err = DROP_FCS;
+          if (!fcs_cur_good) word_nxt.err = DROP_FCS;
+          else if (exp_total < (LEN_W + 1)'(MIN_FRAME)) word_nxt.err = DROP_RUNT;
           cnt_nxt[0] = (word_nxt.err == DROP_NONE) ?
               event_of(CNT_RX_FRAME, DROP_NONE, with_fcs(exp_total[LEN_W-1:0])) :
               event_of(CNT_DROP, word_nxt.err, '0);
@@ -357,6 +363,10 @@ module fl_tsn_rx
           word_nxt.sop = !pre_open_r;
           pre_open_nxt = 1'b1;
           frag_good = (kind_r == K_CONT) && (fcs_pre_good || frag_end_good);
+          if (tail_n_r == 4'd0) begin
+            word_nxt.data = kept_r;
+            word_nxt.last = 3'd7;
+          end
           if (fcs_pre_good) begin
             // final fragment
             word_nxt.eop = 1'b1;
@@ -370,11 +380,19 @@ module fl_tsn_rx
               cnt_nxt[0] = event_of(CNT_DROP, word_nxt.err, '0);
             end
           end else if (frag_end_good) begin
-            pre_len_nxt = pre_len_r + LEN_W'(WORD_BYTES);
+            // The last word of a fragment is kept back until the next continuation brings
+            // data. A final mPacket that holds only the FCS then still has a word for its eop.
+            word_valid_nxt = 1'b0;
+            pre_open_nxt   = pre_open_r;
+            if (tail_n_r != 4'd0) begin
+              kept_nxt = tail_r;
+              kept_valid_nxt = 1'b1;
+            end
+            pre_len_nxt = pre_len_r + LEN_W'(tail_n_r);
             crc_pre_nxt = crc_pre_end;
             if (fault_pending_r) begin
               cnt_nxt[1]        = event_of(CNT_DROP, DROP_LINK_FAULT, '0);
-              close_pre_nxt     = 1'b1;
+              close_pre_nxt     = pre_open_r;
               close_pre_why_nxt = DROP_LINK_FAULT;
               asm_busy_nxt      = 1'b0;
             end
@@ -445,6 +463,7 @@ module fl_tsn_rx
             asm_multi_nxt = 1'b0;
             pre_len_nxt = '0;
             crc_pre_nxt = CRC_INIT;
+            kept_valid_nxt = 1'b0;
           end else if (hdr_is_c != '0) begin
             kind_nxt = K_CONT;
             if (!asm_busy_r) begin
@@ -509,16 +528,20 @@ module fl_tsn_rx
         end else if (!term_ok) begin
           body_drop = 1'b1;
           body_why  = DROP_XGMII_ERR;
-        end else if (!held_valid_r) begin
+        end else if (!held_valid_r && term_lane < 4'd4) begin
           // too short to hold its SMD and a CRC
           body_drop = 1'b1;
           body_why  = DROP_RUNT;
         end else begin
-          // /T/ after at least eight bytes: the FCS is the four bytes before it
+          // The FCS is the four bytes before /T/, and the CRC checks at the end go ahead of
+          // the length. A first word with /T/ in lanes 4 to 7 holds 0 to 3 data bytes.
           state_nxt = ST_END;
           fault_pending_nxt = (head.seq != LINK_OK);
           fcs_nxt = pair[8*(4+term_lane)+:32];
-          if (term_lane >= 4'd5) begin
+          if (!held_valid_r) begin
+            tail_nxt   = head.data;
+            tail_n_nxt = term_lane - 4'd4;
+          end else if (term_lane >= 4'd5) begin
             tail_nxt = head.data;
             tail_n_nxt = term_lane - 4'd4;
             len_nxt = len_r + LEN_W'(WORD_BYTES);
@@ -577,6 +600,20 @@ module fl_tsn_rx
       close_pre_why_nxt = DROP_LINK_FAULT;
       asm_busy_nxt      = 1'b0;
     end
+
+    // KEPT WORD
+    // A continuation with data of its own sends the kept word from its first body word,
+    // which sends nothing else. One that holds only a CRC leaves it for the frame end.
+    if (take && state_r == ST_BODY && kind_r == K_CONT && kept_valid_r && !held_valid_r
+        && !body_drop && term_lane > 4'd4) begin
+      word_valid_nxt = 1'b1;
+      word_nxt.pre   = 1'b1;
+      word_nxt.sop   = !pre_open_r;
+      word_nxt.data  = kept_r;
+      pre_open_nxt   = 1'b1;
+      kept_valid_nxt = 1'b0;
+    end
+    if (!asm_busy_nxt) kept_valid_nxt = 1'b0;
   end
 
   assign fifo_pop = take;
@@ -628,6 +665,7 @@ module fl_tsn_rx
       close_exp_why_r <= DROP_NONE;
       close_pre_r     <= 1'b0;
       close_pre_why_r <= DROP_NONE;
+      kept_valid_r    <= 1'b0;
       fault_pending_r <= 1'b0;
       frag_due_r      <= '0;
       word_valid_r    <= 1'b0;
@@ -653,6 +691,7 @@ module fl_tsn_rx
       close_exp_why_r <= close_exp_why_nxt;
       close_pre_r     <= close_pre_nxt;
       close_pre_why_r <= close_pre_why_nxt;
+      kept_valid_r    <= kept_valid_nxt;
       fault_pending_r <= fault_pending_nxt;
       frag_due_r      <= frag_due_nxt;
       word_valid_r    <= word_valid_nxt;
@@ -666,6 +705,7 @@ module fl_tsn_rx
     held_r <= held_nxt;
     tail_r <= tail_nxt;
     fcs_r  <= fcs_nxt;
+    kept_r <= kept_nxt;
     word_r <= word_nxt;
   end
 
@@ -690,6 +730,23 @@ module fl_tsn_rx
   a_one_close :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(close_exp_r && state_r == ST_END))
   else $error("stream close during a frame end");
+
+  a_runt_after_crc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_END && cnt_nxt[0].valid && cnt_nxt[0].id == CNT_DROP
+      && cnt_nxt[0].reason == DROP_RUNT
+      |-> (is_pre ? fcs_pre_good : fcs_cur_good))
+  else $error("runt counted at the end of an mPacket with a bad CRC");
+
+  a_kept_in_reassembly :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) kept_valid_r |-> asm_busy_r)
+  else $error("kept word outside a reassembly");
+
+  a_good_end_has_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      word_valid_nxt && word_nxt.eop && word_nxt.err == DROP_NONE && word_nxt.pre
+      && tail_n_r == 4'd0 |-> kept_valid_r)
+  else $error("good frame ends without a data word");
 `endif
 
 endmodule
