@@ -409,9 +409,10 @@ module fl_tsn_rx
           end
         end
         default: begin
-          // verify or respond: 60 zero bytes and an mCRC, no stream
+          // Verify or respond, 60 zero bytes and an mCRC. MM_RX_EN 0 silences only a good
+          // verify, and a bad one is still counted.
           if (mcrc_good && exp_total == (LEN_W + 1)'(VERIFY_BYTES)) begin
-            verify_nxt  = (kind_r == K_VERIFY);
+            verify_nxt  = (kind_r == K_VERIFY) && i_cfg.mm_rx_enable;
             respond_nxt = (kind_r == K_RESPOND);
           end else begin
             cnt_nxt[0] = event_of(CNT_MM_SMD_ERR, DROP_NONE, '0);
@@ -441,9 +442,7 @@ module fl_tsn_rx
           end else if (hdr_b6 == XG_PREAMBLE && hdr_b7 == SMD_R) begin
             kind_nxt = K_RESPOND;
           end else if (hdr_b6 == XG_PREAMBLE && hdr_b7 == SMD_V) begin
-            // with the receive preemptable MAC off a verify goes unanswered
             kind_nxt = K_VERIFY;
-            if (!i_cfg.mm_rx_enable) state_nxt = ST_IDLE;
           end else if (!i_cfg.mm_rx_enable
                        && ((hdr_b6 == XG_PREAMBLE && hdr_is_s != '0) || hdr_is_c != '0)) begin
             state_nxt  = ST_IDLE;
@@ -737,6 +736,12 @@ module fl_tsn_rx
       && cnt_nxt[0].reason == DROP_RUNT
       |-> (is_pre ? fcs_pre_good : fcs_cur_good))
   else $error("runt counted at the end of an mPacket with a bad CRC");
+
+  a_bad_verify_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_END && !close_pre_r && (kind_r == K_VERIFY || kind_r == K_RESPOND)
+      |-> cnt_nxt[0].valid == !(mcrc_good && exp_total == (LEN_W + 1)'(VERIFY_BYTES)))
+  else $error("verify or respond counted wrongly");
 
   a_kept_in_reassembly :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) kept_valid_r |-> asm_busy_r)
