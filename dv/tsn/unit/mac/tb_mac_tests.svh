@@ -512,6 +512,7 @@
   int           case_assy_ok;
   int           case_frag_rx;
   int           case_bad_verify;  // verify or respond ignored, counted in MM_SMD_ERR only
+  int           case_responds;  // good verify mPackets the transmitter must answer
   int           base_verify;
   int           base_respond;
 
@@ -527,6 +528,7 @@
     case_assy_ok = 0;
     case_frag_rx = 0;
     case_bad_verify = 0;
+    case_responds = 0;
     base_verify = verify_pulses;
     base_respond = w_respond;
   endtask
@@ -614,9 +616,9 @@
     if (rx_octets - base_octets != case_octets)
       fail($sformatf(
            "%s: RX_OCTETS +%0d, expected +%0d", lane_case, rx_octets - base_octets, case_octets));
-    if (verify_pulses != base_verify || w_respond != base_respond)
-      fail($sformatf("%s: %0d verify taken, %0d respond sent", lane_case,
-                     verify_pulses - base_verify, w_respond - base_respond));
+    if (verify_pulses - base_verify != case_responds || w_respond - base_respond != case_responds)
+      fail($sformatf("%s: %0d verify taken, %0d respond sent, expected %0d", lane_case,
+                     verify_pulses - base_verify, w_respond - base_respond, case_responds));
 
     lane_cases++;
     if (errors != base_errors) begin
@@ -892,6 +894,207 @@
     end
 
     $display("start lane cases: %0d, %0d failed", lane_cases, lane_failures);
+  endtask
+
+  // SHORT FRAMES
+  task automatic put_head(input int lane, input byte unsigned smd_6, input byte unsigned smd_7);
+    put_idles(11);
+    put_start(lane);
+    repeat (5) put(XG_PREAMBLE, 0);
+    put(smd_6, 0);
+    put(smd_7, 0);
+  endtask
+
+  function automatic logic [31:0] flip_bit(input logic [31:0] crc);
+    return crc ^ (32'h1 << ($urandom % 32));
+  endfunction
+
+  // len counts the FCS, and the /T/ lands in the lane that len gives
+  task automatic short_frame(input int lane, input byte unsigned smd, input int len, input bit good);
+    bytes_t f;
+    f = random_frame(len - 4);
+    put_head(lane, XG_PREAMBLE, smd);
+    put_data(f, good ? fcs_of(f) : flip_bit(fcs_of(f)));
+    check_lane((lane + len) % 8);
+    put(XG_TERM, 1);
+    case_drops.push_back(good ? DROP_RUNT : DROP_FCS);
+  endtask
+
+  // A start fragment of first bytes with its mCRC and a final continuation, under 64 bytes with
+  // the FCS. A bad final trailer is built so that it cannot match the continuation's own mCRC.
+  task automatic short_reassembly(input int lane, input int first, input int rest, input bit good);
+    bytes_t f;
+    bytes_t tail;
+    logic [31:0] trailer;
+    int fc;
+    fc = $urandom % 4;
+    f  = random_frame(first + rest);
+    tail = slice(f, first, rest);
+    trailer = fcs_of(f);
+    if (!good) begin
+      do trailer = flip_bit(fcs_of(f));
+      while (trailer == mcrc_of(tail));
+    end
+
+    put_head(lane, XG_PREAMBLE, SMD_S[fc]);
+    put_data(slice(f, 0, first), mcrc_of(slice(f, 0, first)));
+    put(XG_TERM, 1);
+    put_head(4 - lane, SMD_C[fc], FRAG_CNT[0]);
+    put_data(tail, trailer);
+    put(XG_TERM, 1);
+
+    if (good) begin
+      case_drops.push_back(DROP_RUNT);
+      case_frag_rx++;
+    end else begin
+      case_drops.push_back(DROP_MCRC);
+    end
+  endtask
+
+  // 0 to 3 bytes after the SMD or the fragment count, too few for a CRC. A continuation follows
+  // a start fragment so that its header matches, and the frame in reassembly is dropped with it
+  // as one RUNT.
+  task automatic too_short(input int lane, input int kind, input int count);
+    bytes_t f;
+    int fc;
+    fc = $urandom % 4;
+    if (kind == 2) begin
+      f = random_frame(64);
+      put_head(lane, XG_PREAMBLE, SMD_S[fc]);
+      put_data(f, mcrc_of(f));
+      put(XG_TERM, 1);
+    end
+
+    case (kind)
+      0: put_head(lane, XG_PREAMBLE, SMD_E);
+      1: put_head(lane, XG_PREAMBLE, SMD_S[fc]);
+      default: put_head(lane, SMD_C[fc], FRAG_CNT[0]);
+    endcase
+    repeat (count) put(8'($urandom), 0);
+    put(XG_TERM, 1);
+    case_drops.push_back(DROP_RUNT);
+
+    // nothing left in reassembly, so the next start is no NEW_START
+    if (kind == 2) begin
+      f = random_frame(60 + $urandom % 40);
+      put_head(lane, XG_PREAMBLE, SMD_S[(fc+1)%4]);
+      put_data(f, fcs_of(f));
+      put(XG_TERM, 1);
+      expect_good(f, 1);
+    end
+  endtask
+
+  task automatic run_rx_short_fcs();
+    string kinds[3] = '{"express", "start", "continuation"};
+    direct = 1;
+    inject = 1;
+    block_respond_out = 1;
+
+    // right FCS, then the same length with one FCS bit inverted
+    for (int lane = 0; lane <= 4; lane += 4) begin
+      for (int len = 4; len < 64; len++) begin
+        begin_case($sformatf("lane-%0d express frame of %0d bytes", lane, len));
+        short_frame(lane, SMD_E, len, 1);
+        short_frame(lane, SMD_E, len, 0);
+        end_case();
+      end
+    end
+
+    // single start mPackets, FCS or neither trailer
+    for (int lane = 0; lane <= 4; lane += 4) begin
+      for (int len = 4; len < 64; len++) begin
+        begin_case($sformatf("lane-%0d start mPacket of %0d bytes", lane, len));
+        short_frame(lane, SMD_S[$urandom%4], len, 1);
+        short_frame(lane, SMD_S[$urandom%4], len, 0);
+        end_case();
+      end
+    end
+
+    // reassembled frames of 12 to 63 bytes
+    for (int first = 8; first <= 56; first += 8) begin
+      int rests[4];
+      rests = '{0, $urandom_range(1, 3), 59 - first, $urandom_range(0, 59 - first)};
+      foreach (rests[k]) begin
+        for (int good = 1; good >= 0; good--) begin
+          int lane;
+          string trailer;
+          lane = 4 * ((first / 8 + k + good) % 2);
+          trailer = good ? "FCS" : "neither";
+          begin_case($sformatf("lane-%0d reassembly of %0d and %0d bytes, %s trailer", lane, first,
+                               rests[k], trailer));
+          short_reassembly(lane, first, rests[k], 1'(good));
+          end_case();
+        end
+      end
+    end
+
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int lane = 0; lane <= 4; lane += 4) begin
+        for (int count = 0; count < 4; count++) begin
+          begin_case($sformatf("lane-%0d %s mPacket with %0d bytes", lane, kinds[kind], count));
+          too_short(lane, kind, count);
+          end_case();
+        end
+      end
+    end
+
+    $display("short frame cases: %0d, %0d failed", lane_cases, lane_failures);
+  endtask
+
+  // VERIFY AND RESPOND FAULTS
+  // Fault 0 is none, then a bad mCRC, 61 zero bytes before the mCRC of 60, /E/ in place of a
+  // data byte, and 59 data bytes with their own mCRC.
+  task automatic put_verify(input int lane, input byte unsigned smd, input int fault);
+    bytes_t zeros;
+    bytes_t none;
+    int at;
+    for (int i = 0; i < VERIFY_BYTES; i++) zeros.push_back(8'h00);
+    put_head(lane, XG_PREAMBLE, smd);
+    case (fault)
+      0: put_data(zeros, mcrc_of(zeros));
+      1: put_data(zeros, flip_bit(mcrc_of(zeros)));
+      2: begin
+        put(8'h00, 0);
+        put_data(zeros, mcrc_of(zeros));
+      end
+      3: begin
+        at = $urandom % VERIFY_BYTES;
+        foreach (zeros[i]) put((i == at) ? XG_ERROR : zeros[i], i == at);
+        put_data(none, mcrc_of(zeros));
+      end
+      default: begin
+        void'(zeros.pop_back());
+        put_data(zeros, mcrc_of(zeros));
+      end
+    endcase
+    put(XG_TERM, 1);
+  endtask
+
+  task automatic run_verify_rx_off();
+    string faults[5] = '{"good", "bad mCRC", "61 zero bytes", "/E/ in the data", "59 data bytes"};
+    direct = 1;
+    inject = 1;
+    block_respond_out = 1;
+
+    // pMAC off first, then on for contrast
+    for (int rx_on = 0; rx_on < 2; rx_on++) begin
+      cfg.mm_rx_enable = 1'(rx_on);
+      for (int respond = 0; respond < 2; respond++) begin
+        for (int fault = 0; fault < 5; fault++) begin
+          for (int lane = 0; lane <= 4; lane += 4) begin
+            string kind;
+            kind = respond ? "respond" : "verify";
+            begin_case($sformatf("MM_RX_EN %0d, lane-%0d %s, %s", rx_on, lane, kind, faults[fault]));
+            put_verify(lane, respond ? SMD_R : SMD_V, fault);
+            if (fault != 0) case_bad_verify++;
+            else if (rx_on && !respond) case_responds++;
+            end_case();
+          end
+        end
+      end
+    end
+
+    $display("verify cases: %0d, %0d failed", lane_cases, lane_failures);
   endtask
 
   // Frames and checks of the traffic before a reset
@@ -1292,6 +1495,12 @@
 
     end else if (test == "rx_start_enum") begin
       run_rx_start_enum();
+
+    end else if (test == "rx_short_fcs") begin
+      run_rx_short_fcs();
+
+    end else if (test == "verify_rx_off") begin
+      run_verify_rx_off();
 
     end else begin
       fail($sformatf("unknown test %s", test));
