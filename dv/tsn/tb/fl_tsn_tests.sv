@@ -125,6 +125,8 @@ package fl_tsn_tests_pkg;
       if (v != state) error($sformatf("port %0d verify state %0d, expected %0d", port, v, state));
     endtask
 
+    `include "fl_tsn_tests_rx.svh"
+
     // TESTS
     task automatic run(string test);
       if (test == "throughput_mix" || test == "throughput_preempt" || test == "throughput_rtag")
@@ -185,6 +187,8 @@ package fl_tsn_tests_pkg;
         "gate_hold": t_gate_hold();
         "express_wait": t_express_wait(1);
         "express_wait_off": t_express_wait(0);
+        "rx_short_fcs": t_rx_short_fcs();
+        "verify_rx_off": t_verify_rx_off();
         default:
         if (test.substr(0, 10) == "random_mix_")
           t_random_mix(test.substr(11, test.len() - 1).atoi());
