@@ -267,6 +267,10 @@ typedef struct {
   int64_t rx_cycle;
   int order[TSN_PORTS];  /* position in its port, class and ingress queue */
   double ideal[TSN_PORTS];  /* start on an output that sends at exactly the input's pace */
+  int64_t tx_first[TSN_PORTS], tx_last[TSN_PORTS];  /* /S/ and /T/ cycles of each copy seen */
+  int tx_rank[TSN_PORTS];      /* position among the frames its output sent */
+  int tx_mpackets[TSN_PORTS];
+  int tx_pre[TSN_PORTS];       /* sent with a preemptable SMD */
 } tsn_frame_t;
 
 void mdl_init(void);

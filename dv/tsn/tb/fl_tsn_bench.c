@@ -115,6 +115,7 @@ typedef struct {
   int maybe_in;       /* frames from this port may be dropped by its ingress quota */
   double ideal_free;  /* when an output at exactly the input's pace would be free */
   int64_t last_out;   /* cycle of the last frame end on this output */
+  int tx_rank_next;
 } port_t;
 
 static port_t ports[TSN_PORTS];
@@ -267,7 +268,6 @@ static void out_frame(void *owner, int port, const uint8_t *frame, int len, int 
   uint8_t expect[TSN_MAX_BYTES];
   int tag = tsn_frame_tag(frame, len), i;
   (void)owner;
-  (void)last;
   pt->tx_frames++;
   pt->tx_octets += (uint64_t)len + 4;
   if (pre)
@@ -294,6 +294,11 @@ static void out_frame(void *owner, int port, const uint8_t *frame, int len, int 
     return;
   }
   f->delivered |= 1 << port;
+  f->tx_first[port] = first;
+  f->tx_last[port] = last;
+  f->tx_rank[port] = pt->tx_rank_next++;
+  f->tx_mpackets[port] = mpackets;
+  f->tx_pre[port] = pre;
   int n = mdl_copy_bytes(f, port, expect);
   if (n != len) {
     bench_error("port %d frame %d: %d bytes sent", port, tag, len);
@@ -1169,6 +1174,33 @@ long long tb_seen(int port, int id) {
     case 19: return pt->last_out - (int64_t)pt->ideal_free;
   }
   if (id >= 32 && id < 32 + TSN_TC) return pt->lat_class_max[id - 32];
+  return -1;
+}
+
+/* Record of one copy, for the order checks of the tests */
+enum { CR_RX_END, CR_TC, CR_INGRESS, CR_ORDER, CR_OWED, CR_SENT, CR_TX_FIRST, CR_TX_LAST,
+       CR_TX_RANK, CR_TX_PRE, CR_MPACKETS, CR_LEN, CR_CUT };
+
+int tb_frames(void) { return mdl_frames(); }
+
+long long tb_copy(int id, int port, int field) {
+  tsn_frame_t *f = mdl_frame(id);
+  if (!f || port < 0 || port >= TSN_PORTS) return -1;
+  switch (field) {
+    case CR_RX_END: return f->rx_cycle;
+    case CR_TC: return f->tc;
+    case CR_INGRESS: return f->port;
+    case CR_ORDER: return f->order[port];
+    case CR_OWED: return (f->mask >> port) & 1 && !f->maybe_cell && !((f->maybe >> port) & 1);
+    case CR_SENT: return (f->delivered >> port) & 1;
+    case CR_TX_FIRST: return f->tx_first[port];
+    case CR_TX_LAST: return f->tx_last[port];
+    case CR_TX_RANK: return f->tx_rank[port];
+    case CR_TX_PRE: return f->tx_pre[port];
+    case CR_MPACKETS: return f->tx_mpackets[port];
+    case CR_LEN: return f->out_len[port] + 4;
+    case CR_CUT: return (f->cut >> port) & 1;
+  }
   return -1;
 }
 

@@ -189,6 +189,12 @@ package fl_tsn_tb_pkg;
   );
   import "DPI-C" function void tb_mdl_reset();
   import "DPI-C" function int tb_held_cells();
+  import "DPI-C" function int tb_frames();
+  import "DPI-C" function longint tb_copy(
+    input int id,
+    input int port,
+    input int field
+  );
   import "DPI-C" function int tb_addr(
     input string name,
     input int port,
@@ -256,6 +262,21 @@ package fl_tsn_tb_pkg;
   localparam int EX_MM = 40;
   localparam int EX_MM_HI = 48;
   localparam int EX_DROP_HI = 64;
+
+  // fields of tb_copy
+  localparam int CR_RX_END = 0;
+  localparam int CR_TC = 1;
+  localparam int CR_INGRESS = 2;
+  localparam int CR_ORDER = 3;
+  localparam int CR_OWED = 4;
+  localparam int CR_SENT = 5;
+  localparam int CR_TX_FIRST = 6;
+  localparam int CR_TX_LAST = 7;
+  localparam int CR_TX_RANK = 8;
+  localparam int CR_TX_PRE = 9;
+  localparam int CR_MPACKETS = 10;
+  localparam int CR_LEN = 11;
+  localparam int CR_CUT = 12;
 
   localparam int VERIFY_DISABLED = 0;
   localparam int VERIFY_INITIAL = 1;
