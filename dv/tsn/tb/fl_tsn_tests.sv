@@ -185,9 +185,16 @@ package fl_tsn_tests_pkg;
         "gate_hold": t_gate_hold();
         "express_wait": t_express_wait(1);
         "express_wait_off": t_express_wait(0);
+        "order_stop_disable": t_order_stop(ORDER_STOP_DISABLE);
+        "order_stop_verify": t_order_stop(ORDER_STOP_VERIFY);
+        "order_stop_link": t_order_stop(ORDER_STOP_LINK);
+        "order_start": t_order_start();
+        "order_tc_preempt": t_order_tc_preempt();
         default:
         if (test.substr(0, 10) == "random_mix_")
           t_random_mix(test.substr(11, test.len() - 1).atoi());
+        else if (test.substr(0, 12) == "order_random_")
+          t_order_random(test.substr(13, test.len() - 1).atoi());
         else error($sformatf("unknown test %s", test));
       endcase
     endtask
@@ -1501,6 +1508,8 @@ package fl_tsn_tests_pkg;
       if (!active && tb_seen(0, 39) <= idle_latency + 69)
         error("express frames never waited for a whole frame with preemption off");
     endtask
+
+`include "fl_tsn_tests_order.svh"
 
   endclass
 
