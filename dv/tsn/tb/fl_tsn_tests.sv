@@ -1513,7 +1513,7 @@ package fl_tsn_tests_pkg;
         error("express frames never waited for a whole frame with preemption off");
     endtask
 
-`include "fl_tsn_tests_order.svh"
+    `include "fl_tsn_tests_order.svh"
 
   endclass
 
