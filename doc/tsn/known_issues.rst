@@ -35,13 +35,6 @@ Failing tests
    * - ``tsn_top/frer_match``
      - Recovery instance 4 counts 12 DISCARDED where the model expects
        13, as frer_vector.
-   * - ``tsn_mac/rx_start_enum``
-     - 588 of its 13,932 combinations fail, all for one rule outside the
-       start rules: an express frame shorter than 64 bytes with a bad FCS
-       is dropped as RUNT, where the first row of the drop table (FCS)
-       must win. At the /T/ the receiver checks the length before the FCS.
-       Every combination that tests the start rules passes. The receiver
-       has not been changed for this yet.
    * - ``tsn_mutants/M04``
      - The register unit's mutant M04 survives ``tsn_regs/table_window``:
        no test writes an ordinary register while a table access is busy.
@@ -125,12 +118,6 @@ Weaknesses
        delay at the buffer's worst read waits, which a frame seldom meets,
        so windows must be sized well above their frames' wire time. A class
        whose windows are sized by the mPacket alone never sends.
-   * - verify with a fault and the pMAC off
-     - With ``MM_RX_EN`` 0 the receiver ignores a verify mPacket at its
-       header, so one with a bad mCRC, a wrong length or a fault counts
-       nothing, where the rule for a bad verify counts ``MM_SMD_ERR``.
-       Found by a probe; no committed test sends such a verify with the
-       pMAC off.
    * - express guard band and addFragSize
      - The guard band of an express class adds 150 bytes for the rest of a
        preemptable fragment that cannot be cut, which is the worst case at
