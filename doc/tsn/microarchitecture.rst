@@ -64,7 +64,10 @@ Receive words
   payload. Preamble, SMD, fragment count, mCRC and FCS are removed.
 - A preemptable frame arrives as the words of its fragments in order.
   Express frames may come between two fragments, never inside an express
-  frame.
+  frame. The last word of a fragment that is not the last is kept back
+  until the next continuation brings data or ends the frame, so that a
+  final continuation holding only the FCS still has a word for its
+  ``eop``.
 - ``err`` on the ``eop`` word is ``DROP_NONE`` for a good frame or the
   reason the MAC drops it. A dropped frame may end with an ``eop`` word
   that holds no data (``last`` and ``data`` are then don't-care), and a
