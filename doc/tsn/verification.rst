@@ -154,6 +154,14 @@ checks. Seeds are fixed by the runner.
        and are not multiples of 8, with and without express frames between
    * - ``rx_pmac_off``
      - preemptable SMDs with the receive pMAC disabled are SMD drops
+   * - ``rx_short_fcs``
+     - express frames and start mPackets of 4, 5, 7, 8, 12, 59, 60 and 63
+       bytes with FCS, and short reassemblies, with the right and a wrong
+       CRC: FCS or MCRC ahead of RUNT, and RUNT with the right one
+   * - ``verify_rx_off``
+     - verify and respond mPackets with a bad mCRC, 59 or 61 data bytes or
+       /E/, with the receive pMAC disabled and enabled: MM_SMD_ERR each and
+       no respond; a good verify with the pMAC disabled counts nothing
    * - ``link_fault_rx``
      - local fault mid-reassembly: LINK_FAULT drop, the core answers with
        remote fault, the link state, and the rest of the frame finds no
@@ -183,6 +191,20 @@ checks. Seeds are fixed by the runner.
      - local fault with a preempted frame half sent: the frame is dropped
        and counted on the egress port, the partner's reassembly is reset,
        the free cells return to 2,048
+   * - ``order_stop_disable``, ``order_stop_verify``, ``order_stop_link``
+     - preemption stops while the preemptable reader holds a committed
+       frame, by clearing MM_EN, by a verification restart, and by a link
+       fault that ends with verification restarting, with later frames of
+       the same, lower and higher classes queued: order within each class,
+       strict priority while preemption is stopped, and an end bound
+   * - ``order_start``, ``order_tc_preempt``
+     - preemption starts while frames of classes that become preemptable
+       are queued and being sent, and ``TC_PREEMPT`` is rewritten under
+       traffic: order within each class
+   * - ``order_random_1`` to ``order_random_4``
+     - random ports, lengths, classes, preemptable classes, and stops and
+       starts of preemption in each way at random moments, with the same
+       checks
    * - ``quota_flood``
      - seven ports flood class 0 of one output past its quota; class 7 keeps
        its own quota and loses nothing, QUOTA counts every missing copy
