@@ -295,6 +295,12 @@ Engineering notes
   count times 2.353 ns.
 - The FRER tests send one frame at a time, so that the commit order, and
   with it the copy that passes, is the sending order.
+- The order tests take two copies of one class as ordered when they came
+  from one ingress port, or when their receive ends lie more than 200
+  cycles apart, so that the commit order is certain. While preemption is
+  stopped, no copy may leave ahead of a copy of a higher class that was
+  queued 300 cycles before the copy ahead of it started, except within 600
+  cycles of the stop, since an offer made under the old state stands.
 
 Mutants
 -------
