@@ -164,6 +164,9 @@ module fl_tsn_egr_port
   logic [NUM_READERS-1:0]             can_cancel;
   logic [NUM_READERS-1:0]             cancel;
   logic [       TC_W-1:0]             load_tc;
+  logic [NUM_READERS-1:0][NUM_TC-1:0] held_r;  // classes of committed frames not yet sent
+  logic [     NUM_TC-1:0]             below_held_r;  // at or below the top preemptable held class
+  logic [     NUM_TC-1:0]             ex_block;
 
   always_comb begin
     pend_mask = '0;
@@ -176,8 +179,15 @@ module fl_tsn_egr_port
 
   // The MAC merge state is sampled here, once per frame.
   assign preempt_mask = i_mm_active ? i_cfg.tc_preempt : '0;
-  assign candidates[READER_EX] = head_valid & i_gate_open & fits & ~preempt_mask & ~pend_mask;
-  assign candidates[READER_PRE] = head_valid & i_gate_open & fits & preempt_mask & ~pend_mask;
+
+  // A committed frame keeps its reader when the class changes sides, so the other reader leaves
+  // that class alone until the frame has gone. With preemption off the express reader also leaves
+  // every class at or below the preemptable reader's frames, which then go next as if still queued.
+  assign ex_block = held_r[READER_PRE] | (i_mm_active ? '0 : below_held_r);
+  assign candidates[READER_EX] = head_valid & i_gate_open & fits & ~preempt_mask & ~pend_mask &
+      ~ex_block;
+  assign candidates[READER_PRE] = head_valid & i_gate_open & fits & preempt_mask & ~pend_mask &
+      ~held_r[READER_EX];
 
   always_comb begin
     for (int r = 0; r < NUM_READERS; r++) begin
@@ -278,6 +288,79 @@ module fl_tsn_egr_port
         .o_tx_word      (tx_word[r]),
         .i_tx_ready     (tx_ready[r])
     );
+  end
+
+  // HELD FRAMES
+  // A reader holds at most two frames: one with its last words in the output FIFO and one
+  // committed behind it. Words the MAC drains after a link fault count as taken.
+  logic [NUM_READERS-1:0]                       tx_last;
+  logic [NUM_READERS-1:0][       1:0]           held_count_r;
+  logic [NUM_READERS-1:0][       1:0]           held_count_nxt;
+  logic [NUM_READERS-1:0][       1:0][TC_W-1:0] held_tc_r;  // oldest first
+  logic [NUM_READERS-1:0][       1:0][TC_W-1:0] held_tc_nxt;
+  logic [NUM_READERS-1:0][NUM_TC-1:0]           held_nxt;
+  logic [     NUM_TC-1:0]                       below_held_nxt;
+
+  assign tx_last = tx_valid & tx_ready & {tx_word[READER_PRE].eop, tx_word[READER_EX].eop};
+
+  function automatic logic [NUM_TC-1:0] class_bit(input logic [TC_W-1:0] tc);
+    return NUM_TC'(1) << tc;
+  endfunction
+
+  function automatic logic [NUM_TC-1:0] at_or_below(input logic [TC_W-1:0] tc);
+    for (int c = 0; c < NUM_TC; c++) begin
+      at_or_below[c] = (TC_W'(c) <= tc);
+    end
+  endfunction
+
+  // Commit comes late in the cycle, so it only picks between masks formed from registers.
+  always_comb begin
+    for (int r = 0; r < NUM_READERS; r++) begin
+      held_count_nxt[r] = held_count_r[r];
+      held_tc_nxt[r] = held_tc_r[r];
+      if (tx_last[r]) begin
+        held_tc_nxt[r][0] = held_tc_r[r][1];
+        held_count_nxt[r] = held_count_r[r] - 1'b1;
+      end
+      if (commit[r]) begin
+        held_tc_nxt[r][held_count_nxt[r][0]] = pend_tc_r[r];
+        held_count_nxt[r] = held_count_nxt[r] + 1'b1;
+      end
+    end
+
+    for (int r = 0; r < NUM_READERS; r++) begin
+      held_nxt[r] = commit[r] ? class_bit(pend_tc_r[r]) : '0;
+      if (held_count_r[r] == 2'd2) begin
+        held_nxt[r] |= class_bit(held_tc_r[r][1]);
+      end
+      if (held_count_r[r] != '0 && !tx_last[r]) begin
+        held_nxt[r] |= class_bit(held_tc_r[r][0]);
+      end
+    end
+
+    below_held_nxt = commit[READER_PRE] ? at_or_below(pend_tc_r[READER_PRE]) : '0;
+    if (held_count_r[READER_PRE] == 2'd2) begin
+      below_held_nxt |= at_or_below(held_tc_r[READER_PRE][1]);
+    end
+    if (held_count_r[READER_PRE] != '0 && !tx_last[READER_PRE]) begin
+      below_held_nxt |= at_or_below(held_tc_r[READER_PRE][0]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_count_r <= '0;
+      held_r       <= '0;
+      below_held_r <= '0;
+    end else begin
+      held_count_r <= held_count_nxt;
+      held_r       <= held_nxt;
+      below_held_r <= below_held_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    held_tc_r <= held_tc_nxt;
   end
 
   assign o_ex_valid  = tx_valid[READER_EX];
@@ -402,6 +485,32 @@ module fl_tsn_egr_port
   a_read_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(rd_wait_r) < READ_WAIT)
   else $error("fl_tsn_egr_port: read waited past its bound");
+
+  a_load_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reader_load[READER_EX] |-> !held_r[READER_PRE][load_tc])
+  else $error("fl_tsn_egr_port: express load of a class the preemptable reader holds");
+
+  a_load_held_pre :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reader_load[READER_PRE] |-> !held_r[READER_EX][load_tc])
+  else $error("fl_tsn_egr_port: preemptable load of a class the express reader holds");
+
+  a_load_below_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reader_load[READER_EX] && !i_mm_active |-> !below_held_r[load_tc])
+  else $error("fl_tsn_egr_port: express load at or below a preemptable held frame");
+
+  for (genvar r = 0; r < NUM_READERS; r++) begin : g_held_check
+    a_held_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_last[r] |-> held_count_r[r] != '0)
+    else $error("fl_tsn_egr_port: last word of a frame the reader does not hold");
+
+    a_held_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        commit[r] && !tx_last[r] |-> held_count_r[r] < 2'd2)
+    else $error("fl_tsn_egr_port: third held frame");
+  end
 
   a_one_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(reader_load))
