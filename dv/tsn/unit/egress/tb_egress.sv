@@ -165,6 +165,24 @@ module tb_egress;
   int copies_released = 0;
   int cells_held = 0;
   int order_log[NUM_PORTS][2][$];  // classes in the order their frames were sent
+  int id_head[int];
+  int last_head = -1;
+  bit [1:0] copy_src_ok[NUM_PORTS][NUM_CELLS];  // sources its class had while it was queued
+  int copy_offer[NUM_PORTS][NUM_CELLS];  // source that first offered it, -1 before
+  longint copy_sop_cyc[NUM_PORTS][NUM_CELLS];
+  longint copy_eop_cyc[NUM_PORTS][NUM_CELLS];
+  int offered_id[NUM_PORTS][2];
+
+  // Scripted frames for port 0, each issued a gap after the one before
+  typedef struct {
+    int tc;
+    int len;
+    int gap;
+  } script_t;
+
+  script_t script_q[$];
+  int script_heads[$];
+  longint script_next = 0;
 
   function automatic int edit_len_of(input int len, input bit rtag, input int act);
     if (act == RTAG_INSERT && !rtag) return len + RTAG_BYTES;
@@ -198,7 +216,8 @@ module tb_egress;
     end
     cells_held += ncells;
     for (int b = 0; b < len; b++) bytes[b] = 8'($urandom);
-    // DA, SA carrying the frame id, optional VLAN tag and R-TAG
+    // DA and SA carrying the frame id, optional VLAN tag and R-TAG
+    {bytes[2], bytes[3], bytes[4], bytes[5]} = 32'(next_id);
     bytes[6] = 8'hA0;
     bytes[7] = 8'h5A;
     {bytes[8], bytes[9], bytes[10], bytes[11]} = 32'(next_id);
@@ -230,6 +249,7 @@ module tb_egress;
     head_copies[cid_list[0]] = 0;
     head_unsent[cid_list[0]] = 0;
     head_id[cid_list[0]] = next_id;
+    id_head[next_id] = cid_list[0];
     next_id++;
     return cid_list[0];
   endfunction
@@ -305,6 +325,7 @@ module tb_egress;
                              input bit rtag);
     int head;
     head = make_frame(len, vlan, rtag);
+    last_head = head;
     if (head < 0) return;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (ports_mask[p]) begin
@@ -318,6 +339,10 @@ module tb_egress;
         copy_tc[p][head] = tc;
         copy_rows_read[p][head] = 0;
         copy_t0[p][head] = cyc;
+        copy_src_ok[p][head] = 2'b01 << int'(mm_active[p] && port_cfg[p].tc_preempt[tc]);
+        copy_offer[p][head] = -1;
+        copy_sop_cyc[p][head] = -1;
+        copy_eop_cyc[p][head] = -1;
         elen = edit_len_of(len, rtag, act);
         copy_drop[p][head] = elen > int'(port_cfg[p].max_sdu[tc]);
         if (copy_drop[p][head]) begin
@@ -387,6 +412,8 @@ module tb_egress;
   logic [7:0] rx_bytes[NUM_PORTS][2][$];
   int rx_len[NUM_PORTS][2];
   bit rx_in_frame[NUM_PORTS][2];
+  bit mac_pause[NUM_PORTS];  // no new frame is begun, as while the link is busy elsewhere
+  bit pre_mm[NUM_PORTS];  // the preemptable frame in progress began with preemption active
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -406,9 +433,14 @@ module tb_egress;
 
   // Chooses the next source between frames: express first, then a preempted or new frame.
   function automatic int mac_choose(input int p);
+    if (mac_pause[p]) return -1;
     if (ex_valid[p]) return 0;
     if ((pre_valid[p] || pre_open[p]) && !(hold[p] && mm_active[p])) return 1;
     return -1;
+  endfunction
+
+  function automatic int word_id(input fl_tsn_tx_word_t w);
+    return {w.data[16+:8], w.data[24+:8], w.data[32+:8], w.data[40+:8]};
   endfunction
 
   task automatic take_word(input int p, input int s, input fl_tsn_tx_word_t w);
@@ -420,6 +452,7 @@ module tb_egress;
       if (lat < lat_min) lat_min = lat;
     end
     if (w.sop) rx_sop_ns[p][s] = now_ns();
+    if (w.sop && id_head.exists(word_id(w))) copy_sop_cyc[p][id_head[word_id(w)]] = cyc;
     if (w.sop) begin
       if (rx_in_frame[p][s]) fail($sformatf("port %0d source %0d: sop inside a frame", p, s));
       rx_in_frame[p][s] = 1'b1;
@@ -444,7 +477,6 @@ module tb_egress;
     int tc;
     int n;
     logic [7:0] exp[];
-    bit to_pre;
     if (rx_bytes[p][s].size() < 12) begin
       fail($sformatf("port %0d: frame of %0d bytes", p, rx_bytes[p][s].size()));
       return;
@@ -463,8 +495,10 @@ module tb_egress;
     end
     void'(exp_q[p][tc].pop_front());
     order_log[p][s].push_back(tc);
-    to_pre = mm_active[p] && port_cfg[p].tc_preempt[tc];
-    if (int'(to_pre) != s) fail($sformatf("port %0d: class %0d frame on source %0d", p, tc, s));
+    if (!copy_src_ok[p][head][s]) begin
+      fail($sformatf("port %0d: class %0d frame on source %0d", p, tc, s));
+    end
+    copy_eop_cyc[p][head] = cyc;
     n = expected_bytes(p, head, exp);
     if (rx_len[p][s] != n)
       fail($sformatf("port %0d id %0d: len %0d, expected %0d", p, id, rx_len[p][s], n));
@@ -490,6 +524,55 @@ module tb_egress;
     copy_sent[p][head] = 1'b1;
     head_unsent[head]--;
     sent_frames++;
+  endtask
+
+  // OFFER CHECK
+  // A frame that has left its queue stays with its reader until its last word is taken, so a frame
+  // offered on a source finds every older frame of its class sent or offered on that same source.
+  task automatic check_offer(input int p, input int s, input fl_tsn_tx_word_t w);
+    int id;
+    int head;
+    int tc;
+    int queued;
+    id = word_id(w);
+    if (id == offered_id[p][s]) return;
+    offered_id[p][s] = id;
+    head = id_head.exists(id) ? id_head[id] : -1;
+    tc = (head >= 0) ? copy_tc[p][head] : 0;
+    queued = -1;
+    if (head >= 0) foreach (exp_q[p][tc][k]) if (exp_q[p][tc][k] == head && queued < 0) queued = k;
+    if (queued < 0) begin
+      fail($sformatf("port %0d source %0d: offer of frame id %0d, which is not queued", p, s, id));
+      return;
+    end
+    if (copy_offer[p][head] >= 0 && copy_offer[p][head] != s) begin
+      fail($sformatf("port %0d id %0d: offered on both sources", p, id));
+    end
+    copy_offer[p][head] = s;
+    for (int k = 0; k < queued; k++) begin
+      int older;
+      older = exp_q[p][tc][k];
+      if (copy_offer[p][older] != s) begin
+        fail($sformatf(
+             "port %0d source %0d: class %0d id %0d offered while older id %0d is not sent",
+             p,
+             s,
+             tc,
+             id,
+             head_id[older]
+             ));
+      end
+    end
+  endtask
+
+  // A change of the preemption state or TC_PREEMPT lets every frame still queued go on the new
+  // source of its class too.
+  task automatic note_sources(input int p);
+    for (int c = 0; c < NUM_TC; c++) begin
+      foreach (exp_q[p][c][k]) begin
+        copy_src_ok[p][exp_q[p][c][k]] |= 2'b01 << int'(mm_active[p] && port_cfg[p].tc_preempt[c]);
+      end
+    end
   endtask
 
   // RELEASE CHECK
@@ -549,7 +632,15 @@ module tb_egress;
     end
     if (rst_n) begin
       // descriptors, at most one a cycle per port
-      if (lat_mode) begin
+      if (script_q.size() != 0) begin
+        if (cyc >= script_next) begin
+          script_t next;
+          next = script_q.pop_front();
+          issue_frame(1, next.tc, next.len, 1'($urandom), 1'($urandom));
+          script_heads.push_back(last_head);
+          script_next = cyc + next.gap;
+        end
+      end else if (lat_mode) begin
         if (exp_q[0][0].size() + exp_q[0][7].size() == 0 && !rx_in_frame[0][0] &&
             cyc > lat_next && copies_issued < frames_to_send) begin
           lat_start[0] = cyc;
@@ -642,6 +733,8 @@ module tb_egress;
         end
 
         // transmit MAC
+        if (ex_valid[p] && ex_word[p].sop) check_offer(p, 0, ex_word[p]);
+        if (pre_valid[p] && pre_word[p].sop) check_offer(p, 1, pre_word[p]);
         if (ex_ready[p] && !ex_valid[p]) fail($sformatf("port %0d: express underrun", p));
         if (pre_ready[p] && !pre_valid[p]) fail($sformatf("port %0d: preemptable underrun", p));
         mac_credit[p] += 100;
@@ -658,6 +751,7 @@ module tb_egress;
           mac_credit[p] -= MAC_WORD_COST;
           if (pre_word[p].sop) begin
             pre_open[p] = 1'b1;
+            pre_mm[p] = mm_active[p];
             pre_words_sent[p] = 0;
             pre_words_total[p] = (int'(pre_word[p].len) + 7) / 8;
           end
@@ -666,7 +760,8 @@ module tb_egress;
             pre_open[p] = 1'b0;
             mac_src[p]  = -1;
             mac_credit[p] -= MAC_GAP_COST;
-          end else if (mac_preempt != 0 && (ex_valid[p] || hold[p]) && pre_words_sent[p] >= 8 &&
+          end else if (mac_preempt != 0 && pre_mm[p] && (ex_valid[p] || hold[p]) &&
+                       pre_words_sent[p] >= 8 &&
                        pre_words_total[p] - pre_words_sent[p] >= 8) begin
             // preempt at a legal point: an mCRC, a gap and a continuation header
             mac_src[p] = -1;
@@ -917,6 +1012,9 @@ module tb_egress;
       mac_src[p] = -1;
       mac_credit[p] = 0;
       pre_open[p] = 1'b0;
+      mac_pause[p] = 1'b0;
+      offered_id[p][0] = 0;
+      offered_id[p][1] = 0;
       rd_seen[p] = 1'b0;
       dropped_expected[p] = 0;
       dropped_counted[p] = 0;
@@ -996,6 +1094,163 @@ module tb_egress;
       if (tbl_rsp.ack) fail("ack for another unit's table");
     end
     tbl_req <= '0;
+  endtask
+
+  // READER CHANGE TESTS
+  // Port 0 only. A state change is made between clock edges and between preemptable frames, as
+  // the transmit MAC makes it.
+  task automatic set_state(input bit active, input logic [NUM_TC-1:0] preempt);
+    @(negedge clk);
+    mm_active[0] = active;
+    port_cfg[0].tc_preempt = preempt;
+    note_sources(0);
+  endtask
+
+  task automatic script(input int tc, input int len, input int gap);
+    script_q.push_back('{tc: tc, len: len, gap: gap});
+  endtask
+
+  task automatic wait_offer(input int s, input string what);
+    int waited;
+    waited = 0;
+    while (!(s == 0 ? ex_valid[0] && ex_word[0].sop : pre_valid[0] && pre_word[0].sop)) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 4000) begin
+        fail($sformatf("%s never offered on source %0d", what, s));
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_drained();
+    wait (script_q.size() == 0 && copies_released == copies_issued &&
+          sent_frames == copies_issued - total_dropped());
+    repeat (50) @(posedge clk);
+  endtask
+
+  // Script entry k went out on source s, which shows the scenario was reached.
+  task automatic check_source(input int k, input int s, input string what);
+    int head;
+    head = script_heads[k];
+    if (head < 0) fail($sformatf("%s was not issued", what));
+    else if (copy_offer[0][head] != s) fail($sformatf("%s went out on source %0d", what, 1 - s));
+  endtask
+
+  // A frame the preemptable reader held when preemption stopped goes next in strict priority, so
+  // no later frame of its class or below starts before it has ended. Higher classes may pass it.
+  task automatic check_held_first(input int k_held);
+    int held;
+    held = script_heads[k_held];
+    if (held < 0) return;
+    for (int k = k_held + 1; k < script_heads.size(); k++) begin
+      int later;
+      later = script_heads[k];
+      if (later >= 0 && copy_tc[0][later] <= copy_tc[0][held] &&
+          copy_sop_cyc[0][later] < copy_eop_cyc[0][held]) begin
+        fail($sformatf(
+             "class %0d id %0d started at %0d, before held class %0d id %0d ended at %0d",
+             copy_tc[0][later],
+             head_id[later],
+             copy_sop_cyc[0][later],
+             copy_tc[0][held],
+             head_id[held],
+             copy_eop_cyc[0][held]
+             ));
+      end
+    end
+  endtask
+
+  task automatic test_mm_fall();
+    int first;
+    int long_head;
+
+    // Held frame offered while the MAC is busy, later frames of every class queued behind it
+    set_state(1'b1, 8'h7F);
+    mac_pause[0] = 1'b1;
+    script(3, 600, 1);
+    wait_offer(1, "class 3 frame");
+    script(3, 300, 2);
+    script(1, 200, 2);
+    script(0, 200, 2);
+    script(4, 300, 2);
+    script(6, 200, 2);
+    script(7, 150, 2);
+    script(3, 120, 2);
+    script(0, 64, 2);
+    repeat (300) @(posedge clk);
+    set_state(1'b0, 8'h7F);
+    mac_pause[0] = 1'b0;
+    wait_drained();
+    check_source(0, 1, "held class 3 frame");
+    check_held_first(0);
+
+    // Held frame committed behind a long preemptable frame that express frames preempt, and
+    // preemption stops as that frame ends
+    first = script_heads.size();
+    set_state(1'b1, 8'h7F);
+    script(0, 1500, 1);
+    wait_offer(1, "long class 0 frame");
+    wait (rx_in_frame[0][1]);
+    script(3, 600, 3);
+    script(3, 300, 3);
+    script(1, 200, 3);
+    script(0, 200, 3);
+    for (int k = 0; k < 24; k++) begin
+      script(7, 150, 90);
+      if (k == 12) script(4, 300, 90);
+      if (k == 16) script(6, 200, 90);
+    end
+    while (script_heads.size() <= first) @(posedge clk);
+    long_head = script_heads[first];
+    if (long_head < 0) begin
+      fail("long class 0 frame was not issued");
+      return;
+    end
+    do @(negedge clk); while (copy_eop_cyc[0][long_head] < 0);
+    set_state(1'b0, 8'h7F);
+    wait_drained();
+    check_source(first + 1, 1, "class 3 frame behind the long frame");
+    check_held_first(first + 1);
+  endtask
+
+  task automatic test_mm_rise();
+    // The express reader holds a class 2 frame when class 2 becomes preemptable.
+    set_state(1'b0, 8'h7F);
+    mac_pause[0] = 1'b1;
+    script(2, 400, 1);
+    wait_offer(0, "class 2 frame");
+    script(7, 100, 2);
+    script(2, 100, 2);
+    script(1, 100, 2);
+    repeat (200) @(posedge clk);
+    set_state(1'b1, 8'h7F);
+    repeat (300) @(posedge clk);
+    mac_pause[0] = 1'b0;
+    wait_drained();
+    check_source(0, 0, "held class 2 frame");
+  endtask
+
+  task automatic test_tc_move();
+    // Class 2 moves to the express reader and class 5 to the preemptable reader while each
+    // reader holds a frame of the class that leaves it.
+    set_state(1'b1, 8'h0F);
+    mac_pause[0] = 1'b1;
+    script(2, 400, 1);
+    script(5, 400, 1);
+    wait_offer(1, "class 2 frame");
+    wait_offer(0, "class 5 frame");
+    script(2, 100, 2);
+    script(5, 100, 2);
+    script(1, 100, 2);
+    script(6, 100, 2);
+    repeat (200) @(posedge clk);
+    set_state(1'b1, 8'h2B);
+    repeat (300) @(posedge clk);
+    mac_pause[0] = 1'b0;
+    wait_drained();
+    check_source(0, 1, "held class 2 frame");
+    check_source(1, 0, "held class 5 frame");
   endtask
 
   // MAIN
@@ -1103,6 +1358,10 @@ module tb_egress;
         frames_to_send = 1 << 30;
       end
       "gate_error": ;
+      "mm_fall", "mm_rise", "tc_move": begin
+        mac_preempt  = 1;
+        active_ports = 1;
+      end
       default: begin
         $display("TEST FAIL unknown test %s", test_name);
         $fatal(1);
@@ -1124,6 +1383,10 @@ module tb_egress;
       mm_active[p] = mac_preempt != 0;
       mac_credit[p] = 0;
       mac_src[p] = -1;
+      mac_pause[p] = 1'b0;
+      pre_mm[p] = 1'b0;
+      offered_id[p][0] = 0;
+      offered_id[p][1] = 0;
       dropped_expected[p] = 0;
       dropped_counted[p] = 0;
       rd_seen[p] = 1'b0;
@@ -1131,7 +1394,8 @@ module tb_egress;
     end
     for (int c = 0; c < NUM_CELLS; c++) free_q.push_back(c);
     free_q.shuffle();
-    stop_traffic = (test_name == "prio" || test_name == "gcl" || test_name == "gate_error");
+    stop_traffic = (test_name == "prio" || test_name == "gcl" || test_name == "gate_error" ||
+                    test_name == "mm_fall" || test_name == "mm_rise" || test_name == "tc_move");
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -1244,6 +1508,12 @@ module tb_egress;
       stop_traffic = 1'b1;
       wait (copies_released == copies_issued && sent_frames == copies_issued - total_dropped());
       repeat (50) @(posedge clk);
+    end else if (test_name == "mm_fall") begin
+      test_mm_fall();
+    end else if (test_name == "mm_rise") begin
+      test_mm_rise();
+    end else if (test_name == "tc_move") begin
+      test_tc_move();
     end else if (test_name == "gcl") begin
       test_gcl();
     end else if (test_name == "prio") begin
