@@ -281,8 +281,8 @@ module fl_tsn_tx
   end
 
   // PREEMPTION STATE
-  // A new preemptable frame takes the state as it is now. The state shown to egress follows
-  // it only while no preemptable frame is in progress.
+  // A new preemptable frame takes the state as it is now, and o_mm_active takes it in the same
+  // cycle and keeps it to the frame's end, because egress reads the frame's format from it.
   logic active_now;
   logic active_nxt;
 
@@ -290,7 +290,7 @@ module fl_tsn_tx
 
   always_comb begin
     active_nxt = active_r;
-    if (!pre_busy_r && !pre_busy_nxt && !(gen_r != G_IDLE && mp_from_pre_r)) begin
+    if (!pre_busy_r && !(gen_r != G_IDLE && mp_from_pre_r)) begin
       active_nxt = active_now;
     end
   end
@@ -759,6 +759,11 @@ module fl_tsn_tx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (step && link_ok && gen_r == G_DATA && mp_type_r == T_FRAME && !dw_last_r) |-> pull)
   else $error("a frame sent with SMD-E was preempted");
+
+  a_active_format :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (pre_busy_r || (gen_r != G_IDLE && mp_from_pre_r)) |-> active_r == pre_busy_r)
+  else $error("preemption state differs from the format of the preemptable frame");
 `endif
 
 endmodule
