@@ -150,9 +150,11 @@ module fl_tsn_egr_port
 
   // SELECTION
   // A free reader loads the head of its highest eligible class. The frame leaves its queue only
-  // when the reader commits it, and a pending frame gives way to a higher class of its reader.
+  // when the reader commits it. A pending frame gives way to a higher class of its reader, and
+  // also as soon as its reader may no longer take its class.
   logic [NUM_READERS-1:0]             reader_free;
   logic [NUM_READERS-1:0]             reader_load;
+  logic [NUM_READERS-1:0][NUM_TC-1:0] allowed;  // classes a reader may take, gates aside
   logic [NUM_READERS-1:0][NUM_TC-1:0] candidates;
   logic [NUM_READERS-1:0][  TC_W-1:0] top_class;
   logic [NUM_READERS-1:0]             any;
@@ -163,10 +165,13 @@ module fl_tsn_egr_port
   logic [NUM_READERS-1:0]             commit;
   logic [NUM_READERS-1:0]             can_cancel;
   logic [NUM_READERS-1:0]             cancel;
+  logic [NUM_READERS-1:0]             pend_allowed;
   logic [       TC_W-1:0]             load_tc;
-  logic [NUM_READERS-1:0][NUM_TC-1:0] held_r;  // classes of committed frames not yet sent
-  logic [     NUM_TC-1:0]             below_held_r;  // at or below the top preemptable held class
+  logic [NUM_READERS-1:0][NUM_TC-1:0] held_r;  // classes of held frames
+  logic [     NUM_TC-1:0]             below_held_r;  // at or below a preemptable-reader held class
+  logic [     NUM_TC-1:0]             below_express_r;  // the same for classes now express
   logic [     NUM_TC-1:0]             ex_block;
+  logic [     NUM_TC-1:0]             tc_preempt_r;
 
   always_comb begin
     pend_mask = '0;
@@ -177,17 +182,24 @@ module fl_tsn_egr_port
     end
   end
 
-  // The MAC merge state is sampled here, once per frame.
-  assign preempt_mask = i_mm_active ? i_cfg.tc_preempt : '0;
+  // TC_PREEMPT is used a cycle late, as the held masks below are built from its next value. A
+  // write then never meets a mask formed for the old split.
+  always_ff @(posedge i_clk) begin
+    tc_preempt_r <= i_cfg.tc_preempt;
+  end
 
-  // A committed frame keeps its reader when the class changes sides, so the other reader leaves
-  // that class alone until the frame has gone. With preemption off the express reader also leaves
-  // every class at or below the preemptable reader's frames, which then go next as if still queued.
-  assign ex_block = held_r[READER_PRE] | (i_mm_active ? '0 : below_held_r);
-  assign candidates[READER_EX] = head_valid & i_gate_open & fits & ~preempt_mask & ~pend_mask &
-      ~ex_block;
-  assign candidates[READER_PRE] = head_valid & i_gate_open & fits & preempt_mask & ~pend_mask &
-      ~held_r[READER_EX];
+  // The MAC merge state is sampled here, once per frame.
+  assign preempt_mask = i_mm_active ? tc_preempt_r : '0;
+
+  // A held frame keeps its reader when its class changes sides, so the other reader leaves that
+  // class alone. A preemptable-reader frame whose class is now express also keeps the express
+  // reader to the classes above it, so it goes next as if still queued.
+  assign ex_block = held_r[READER_PRE] | (i_mm_active ? below_express_r : below_held_r);
+  assign allowed[READER_EX] = ~preempt_mask & ~ex_block;
+  assign allowed[READER_PRE] = preempt_mask & ~held_r[READER_EX];
+  assign candidates[READER_EX] = head_valid & i_gate_open & fits & ~pend_mask & allowed[READER_EX];
+  assign candidates[READER_PRE] = head_valid & i_gate_open & fits & ~pend_mask &
+      allowed[READER_PRE];
 
   always_comb begin
     for (int r = 0; r < NUM_READERS; r++) begin
@@ -226,15 +238,19 @@ module fl_tsn_egr_port
     end
   end
 
-  // One commit a cycle pops its queue, express first.
+  // One commit a cycle pops its queue, express first. A pending frame its reader may no longer
+  // take waits for a cycle in which it can give way.
   always_comb begin
     for (int r = 0; r < NUM_READERS; r++) begin
-      cancel[r] = can_cancel[r] && any[r] && (top_class[r] > pend_tc_r[r]);
+      pend_allowed[r] = allowed[r][pend_tc_r[r]];
+      cancel[r] = can_cancel[r] && (!pend_allowed[r] || (any[r] && top_class[r] > pend_tc_r[r]));
     end
   end
 
-  assign commit[READER_EX] = commit_want[READER_EX] && !cancel[READER_EX];
-  assign commit[READER_PRE] = commit_want[READER_PRE] && !cancel[READER_PRE] && !commit[READER_EX];
+  assign commit[READER_EX] = commit_want[READER_EX] && pend_allowed[READER_EX] &&
+      !cancel[READER_EX];
+  assign commit[READER_PRE] = commit_want[READER_PRE] && pend_allowed[READER_PRE] &&
+      !cancel[READER_PRE] && !commit[READER_EX];
   assign pop = commit != '0;
   assign pop_tc = commit[READER_EX] ? pend_tc_r[READER_EX] : pend_tc_r[READER_PRE];
 
@@ -291,17 +307,29 @@ module fl_tsn_egr_port
   end
 
   // HELD FRAMES
-  // A reader holds at most two frames: one with its last words in the output FIFO and one
-  // committed behind it. Words the MAC drains after a link fault count as taken.
+  // A committed frame holds its class until the MAC starts it as an express frame or takes its
+  // last word, drained words included. The MAC shows the format of a preemptable-reader frame on
+  // i_mm_active one cycle after its first word, so that frame is let go or kept in that cycle.
+  // A reader holds at most two frames: one started or with its last words in the output FIFO,
+  // and one committed behind it.
+  logic [NUM_READERS-1:0]                       tx_first;
   logic [NUM_READERS-1:0]                       tx_last;
+  logic [NUM_READERS-1:0]                       held_pop;
+  logic                                         pre_started_r;  // oldest held frame has begun
   logic [NUM_READERS-1:0][       1:0]           held_count_r;
   logic [NUM_READERS-1:0][       1:0]           held_count_nxt;
   logic [NUM_READERS-1:0][       1:0][TC_W-1:0] held_tc_r;  // oldest first
   logic [NUM_READERS-1:0][       1:0][TC_W-1:0] held_tc_nxt;
+  logic [NUM_READERS-1:0][       2:0]           entry_keep;
+  logic [NUM_READERS-1:0][       2:0][TC_W-1:0] entry_tc;
   logic [NUM_READERS-1:0][NUM_TC-1:0]           held_nxt;
   logic [     NUM_TC-1:0]                       below_held_nxt;
+  logic [     NUM_TC-1:0]                       below_express_nxt;
 
+  assign tx_first = tx_valid & tx_ready & {tx_word[READER_PRE].sop, tx_word[READER_EX].sop};
   assign tx_last = tx_valid & tx_ready & {tx_word[READER_PRE].eop, tx_word[READER_EX].eop};
+  assign held_pop[READER_EX] = tx_first[READER_EX];
+  assign held_pop[READER_PRE] = pre_started_r && (!i_mm_active || tx_last[READER_PRE]);
 
   function automatic logic [NUM_TC-1:0] class_bit(input logic [TC_W-1:0] tc);
     return NUM_TC'(1) << tc;
@@ -318,7 +346,7 @@ module fl_tsn_egr_port
     for (int r = 0; r < NUM_READERS; r++) begin
       held_count_nxt[r] = held_count_r[r];
       held_tc_nxt[r] = held_tc_r[r];
-      if (tx_last[r]) begin
+      if (held_pop[r]) begin
         held_tc_nxt[r][0] = held_tc_r[r][1];
         held_count_nxt[r] = held_count_r[r] - 1'b1;
       end
@@ -329,33 +357,43 @@ module fl_tsn_egr_port
     end
 
     for (int r = 0; r < NUM_READERS; r++) begin
-      held_nxt[r] = commit[r] ? class_bit(pend_tc_r[r]) : '0;
-      if (held_count_r[r] == 2'd2) begin
-        held_nxt[r] |= class_bit(held_tc_r[r][1]);
-      end
-      if (held_count_r[r] != '0 && !tx_last[r]) begin
-        held_nxt[r] |= class_bit(held_tc_r[r][0]);
-      end
+      entry_keep[r] = {commit[r], held_count_r[r] == 2'd2, held_count_r[r] != '0 && !held_pop[r]};
+      entry_tc[r]   = {pend_tc_r[r], held_tc_r[r][1], held_tc_r[r][0]};
     end
 
-    below_held_nxt = commit[READER_PRE] ? at_or_below(pend_tc_r[READER_PRE]) : '0;
-    if (held_count_r[READER_PRE] == 2'd2) begin
-      below_held_nxt |= at_or_below(held_tc_r[READER_PRE][1]);
+    held_nxt = '0;
+    below_held_nxt = '0;
+    below_express_nxt = '0;
+    for (int r = 0; r < NUM_READERS; r++) begin
+      for (int e = 0; e < 3; e++) begin
+        if (entry_keep[r][e]) begin
+          held_nxt[r] |= class_bit(entry_tc[r][e]);
+        end
+      end
     end
-    if (held_count_r[READER_PRE] != '0 && !tx_last[READER_PRE]) begin
-      below_held_nxt |= at_or_below(held_tc_r[READER_PRE][0]);
+    for (int e = 0; e < 3; e++) begin
+      if (entry_keep[READER_PRE][e]) begin
+        below_held_nxt |= at_or_below(entry_tc[READER_PRE][e]);
+        if (!i_cfg.tc_preempt[entry_tc[READER_PRE][e]]) begin
+          below_express_nxt |= at_or_below(entry_tc[READER_PRE][e]);
+        end
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_count_r <= '0;
-      held_r       <= '0;
-      below_held_r <= '0;
+      pre_started_r   <= 1'b0;
+      held_count_r    <= '0;
+      held_r          <= '0;
+      below_held_r    <= '0;
+      below_express_r <= '0;
     end else begin
-      held_count_r <= held_count_nxt;
-      held_r       <= held_nxt;
-      below_held_r <= below_held_nxt;
+      pre_started_r   <= tx_first[READER_PRE] || (pre_started_r && !held_pop[READER_PRE]);
+      held_count_r    <= held_count_nxt;
+      held_r          <= held_nxt;
+      below_held_r    <= below_held_nxt;
+      below_express_r <= below_express_nxt;
     end
   end
 
@@ -496,19 +534,49 @@ module fl_tsn_egr_port
       reader_load[READER_PRE] |-> !held_r[READER_EX][load_tc])
   else $error("fl_tsn_egr_port: preemptable load of a class the express reader holds");
 
+  // Held preemptable-reader classes outside the current split, rebuilt from the record
+  logic [NUM_TC-1:0] express_held;
+
+  always_comb begin
+    express_held = '0;
+    for (int e = 0; e < 2; e++) begin
+      if (e < int'(held_count_r[READER_PRE]) && !preempt_mask[held_tc_r[READER_PRE][e]]) begin
+        express_held[held_tc_r[READER_PRE][e]] = 1'b1;
+      end
+    end
+  end
+
   a_load_below_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      reader_load[READER_EX] && !i_mm_active |-> !below_held_r[load_tc])
-  else $error("fl_tsn_egr_port: express load at or below a preemptable held frame");
+      reader_load[READER_EX] |-> (express_held >> load_tc) == '0)
+  else $error("fl_tsn_egr_port: express load at or below a held preemptable-reader class");
+
+  logic [NUM_READERS-1:0][NUM_TC-1:0] claimed;
+
+  always_comb begin
+    for (int r = 0; r < NUM_READERS; r++) begin
+      claimed[r] = held_r[r] | (pending[r] ? class_bit(pend_tc_r[r]) : '0);
+    end
+  end
+
+  a_class_one_reader :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (claimed[READER_EX] & claimed[READER_PRE]) == '0)
+  else $error("fl_tsn_egr_port: a class pending or held at both readers");
+
+  a_first_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tx_first[READER_PRE] |-> !pre_started_r && held_count_r[READER_PRE] != '0)
+  else $error("fl_tsn_egr_port: preemptable-reader frame started while not held");
 
   for (genvar r = 0; r < NUM_READERS; r++) begin : g_held_check
     a_held_underflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_last[r] |-> held_count_r[r] != '0)
-    else $error("fl_tsn_egr_port: last word of a frame the reader does not hold");
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) held_pop[r] |-> held_count_r[r] != '0)
+    else $error("fl_tsn_egr_port: frame let go that the reader does not hold");
 
     a_held_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        commit[r] && !tx_last[r] |-> held_count_r[r] < 2'd2)
+        commit[r] && !held_pop[r] |-> held_count_r[r] < 2'd2)
     else $error("fl_tsn_egr_port: third held frame");
   end
 
