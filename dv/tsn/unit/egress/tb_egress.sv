@@ -169,6 +169,8 @@ module tb_egress;
   int last_head = -1;
   bit [1:0] copy_src_ok[NUM_PORTS][NUM_CELLS];  // sources its class had while it was queued
   int copy_offer[NUM_PORTS][NUM_CELLS];  // source that first offered it, -1 before
+  longint copy_offer_cyc[NUM_PORTS][NUM_CELLS];
+  bit copy_express[NUM_PORTS][NUM_CELLS];  // begun as an express frame
   longint copy_sop_cyc[NUM_PORTS][NUM_CELLS];
   longint copy_eop_cyc[NUM_PORTS][NUM_CELLS];
   int offered_id[NUM_PORTS][2];
@@ -341,6 +343,8 @@ module tb_egress;
         copy_t0[p][head] = cyc;
         copy_src_ok[p][head] = 2'b01 << int'(mm_active[p] && port_cfg[p].tc_preempt[tc]);
         copy_offer[p][head] = -1;
+        copy_offer_cyc[p][head] = -1;
+        copy_express[p][head] = 1'b0;
         copy_sop_cyc[p][head] = -1;
         copy_eop_cyc[p][head] = -1;
         elen = edit_len_of(len, rtag, act);
@@ -452,7 +456,10 @@ module tb_egress;
       if (lat < lat_min) lat_min = lat;
     end
     if (w.sop) rx_sop_ns[p][s] = now_ns();
-    if (w.sop && id_head.exists(word_id(w))) copy_sop_cyc[p][id_head[word_id(w)]] = cyc;
+    if (w.sop && id_head.exists(word_id(w))) begin
+      copy_sop_cyc[p][id_head[word_id(w)]] = cyc;
+      copy_express[p][id_head[word_id(w)]] = (s == 0) || !mm_active[p];
+    end
     if (w.sop) begin
       if (rx_in_frame[p][s]) fail($sformatf("port %0d source %0d: sop inside a frame", p, s));
       rx_in_frame[p][s] = 1'b1;
@@ -527,8 +534,9 @@ module tb_egress;
   endtask
 
   // OFFER CHECK
-  // A frame that has left its queue stays with its reader until its last word is taken, so a frame
-  // offered on a source finds every older frame of its class sent or offered on that same source.
+  // A frame that has left its queue stays with its reader until it begins as an express frame or
+  // its last word is taken. A frame offered on a source therefore finds every older frame of its
+  // class sent, offered on that same source, or begun as an express frame.
   task automatic check_offer(input int p, input int s, input fl_tsn_tx_word_t w);
     int id;
     int head;
@@ -549,10 +557,11 @@ module tb_egress;
       fail($sformatf("port %0d id %0d: offered on both sources", p, id));
     end
     copy_offer[p][head] = s;
+    if (copy_offer_cyc[p][head] < 0) copy_offer_cyc[p][head] = cyc;
     for (int k = 0; k < queued; k++) begin
       int older;
       older = exp_q[p][tc][k];
-      if (copy_offer[p][older] != s) begin
+      if (copy_offer[p][older] != s && !copy_express[p][older]) begin
         fail($sformatf(
              "port %0d source %0d: class %0d id %0d offered while older id %0d is not sent",
              p,
@@ -1149,7 +1158,7 @@ module tb_egress;
       if (later >= 0 && copy_tc[0][later] <= copy_tc[0][held] &&
           copy_sop_cyc[0][later] < copy_eop_cyc[0][held]) begin
         fail($sformatf(
-             "class %0d id %0d started at %0d, before held class %0d id %0d ended at %0d",
+             "class %0d id %0d started at %0d, before class %0d id %0d ended at %0d",
              copy_tc[0][later],
              head_id[later],
              copy_sop_cyc[0][later],
@@ -1164,6 +1173,7 @@ module tb_egress;
   task automatic test_mm_fall();
     int first;
     int long_head;
+    int held;
 
     // Held frame offered while the MAC is busy, later frames of every class queued behind it
     set_state(1'b1, 8'h7F);
@@ -1210,8 +1220,20 @@ module tb_egress;
     do @(negedge clk); while (copy_eop_cyc[0][long_head] < 0);
     set_state(1'b0, 8'h7F);
     wait_drained();
-    check_source(first + 1, 1, "class 3 frame behind the long frame");
-    check_held_first(first + 1);
+    // Which frame the preemptable reader committed behind the long one depends on the classes
+    // that arrived first. Once preemption stops that reader takes no new class, so its next frame
+    // is the held one.
+    held = -1;
+    for (int k = first + 1; k < script_heads.size(); k++) begin
+      int head;
+      head = script_heads[k];
+      if (head >= 0 && copy_offer[0][head] == 1 &&
+          (held < 0 || copy_sop_cyc[0][head] < copy_sop_cyc[0][script_heads[held]])) begin
+        held = k;
+      end
+    end
+    if (held < 0) fail("no frame held behind the long frame");
+    else check_held_first(held);
   endtask
 
   task automatic test_mm_rise();
@@ -1251,6 +1273,141 @@ module tb_egress;
     wait_drained();
     check_source(0, 1, "held class 2 frame");
     check_source(1, 0, "held class 5 frame");
+  endtask
+
+  // Script entry k was read but not offered, so its reader still has it pending.
+  task automatic check_selected(input int k, input string what);
+    int head;
+    head = script_heads[k];
+    if (head < 0) fail($sformatf("%s was not issued", what));
+    else if (copy_rows_read[0][head] == 0 || copy_offer[0][head] >= 0)
+      fail($sformatf("%s is not pending in a reader", what));
+  endtask
+
+  // A held frame that starts as an express frame frees its class, so the express reader can
+  // select the next frame of that class while the held frame is on the wire.
+  task automatic check_offered_during(input int k_later, input int k_held, input string what);
+    int later;
+    int held;
+    later = script_heads[k_later];
+    held  = script_heads[k_held];
+    if (later < 0 || held < 0) return;
+    if (copy_offer_cyc[0][later] < copy_sop_cyc[0][held] ||
+        copy_offer_cyc[0][later] >= copy_eop_cyc[0][held]) begin
+      fail($sformatf(
+           "%s offered at %0d, outside the held frame from %0d to %0d",
+           what,
+           copy_offer_cyc[0][later],
+           copy_sop_cyc[0][held],
+           copy_eop_cyc[0][held]
+           ));
+    end
+  endtask
+
+  task automatic test_mm_free();
+    // The preemptable reader holds a long class 3 frame when preemption stops, so the frame goes
+    // out as an express frame.
+    set_state(1'b1, 8'h7F);
+    mac_pause[0] = 1'b1;
+    script(3, 1500, 1);
+    wait_offer(1, "class 3 frame");
+    script(3, 300, 2);
+    script(1, 200, 2);
+    repeat (300) @(posedge clk);
+    set_state(1'b0, 8'h7F);
+    mac_pause[0] = 1'b0;
+    wait_drained();
+    check_source(0, 1, "held class 3 frame");
+    check_held_first(0);
+    check_offered_during(1, 0, "next class 3 frame");
+  endtask
+
+  task automatic test_tc_flood();
+    int first;
+    int express_head;
+
+    // Class 3 becomes express while the preemptable reader holds a class 3 frame not yet begun,
+    // with a second one selected behind it, and class 0 floods the port.
+    set_state(1'b1, 8'h08);
+    mac_pause[0] = 1'b1;
+    script(3, 600, 1);
+    wait_offer(1, "class 3 frame");
+    script(3, 300, 1);
+    repeat (100) @(posedge clk);
+    set_state(1'b1, 8'h00);
+    for (int k = 0; k < 20; k++) script(0, 200, 2);
+    repeat (300) @(posedge clk);
+    mac_pause[0] = 1'b0;
+    wait_drained();
+    check_source(0, 1, "held class 3 frame");
+    check_held_first(0);
+    check_held_first(1);
+
+    // The same with the class 3 frame preempted part way
+    first = script_heads.size();
+    set_state(1'b1, 8'h08);
+    script(3, 1500, 1);
+    wait_offer(1, "long class 3 frame");
+    wait (rx_in_frame[0][1]);
+    script(7, 150, 1);
+    while (script_heads.size() <= first + 1) @(posedge clk);
+    express_head = script_heads[first+1];
+    if (express_head < 0) begin
+      fail("class 7 frame was not issued");
+      return;
+    end
+    do @(negedge clk); while (copy_eop_cyc[0][express_head] < 0);
+    if (!rx_in_frame[0][1]) fail("long class 3 frame was not preempted");
+    set_state(1'b1, 8'h00);
+    for (int k = 0; k < 20; k++) begin
+      script(0, 200, 2);
+      if (k % 5 == 0) script(7, 100, 2);
+    end
+    wait_drained();
+    check_source(first, 1, "long class 3 frame");
+    check_held_first(first);
+  endtask
+
+  task automatic test_mm_pending();
+    int first;
+
+    // Preemption stops while the express reader has a class 1 frame pending behind a class 5
+    // frame and the preemptable reader holds a class 3 frame.
+    set_state(1'b1, 8'h08);
+    mac_pause[0] = 1'b1;
+    script(3, 600, 1);
+    wait_offer(1, "class 3 frame");
+    script(5, 600, 1);
+    wait_offer(0, "class 5 frame");
+    script(1, 200, 1);
+    repeat (100) @(posedge clk);
+    check_selected(2, "class 1 frame");
+    set_state(1'b0, 8'h08);
+    repeat (100) @(posedge clk);
+    mac_pause[0] = 1'b0;
+    wait_drained();
+    check_source(0, 1, "held class 3 frame");
+    check_held_first(0);
+
+    // Preemption stops while the preemptable reader has a class 1 frame pending behind a class 2
+    // frame it holds. The class 1 frame must leave that reader.
+    first = script_heads.size();
+    set_state(1'b1, 8'h0F);
+    mac_pause[0] = 1'b1;
+    script(2, 600, 1);
+    wait_offer(1, "class 2 frame");
+    script(1, 200, 1);
+    script(0, 200, 1);
+    repeat (100) @(posedge clk);
+    check_selected(first + 1, "class 1 frame");
+    set_state(1'b0, 8'h0F);
+    repeat (100) @(posedge clk);
+    mac_pause[0] = 1'b0;
+    wait_drained();
+    check_source(first, 1, "held class 2 frame");
+    check_source(first + 1, 0, "class 1 frame");
+    check_held_first(first);
+    check_held_first(first + 1);
   endtask
 
   // MAIN
@@ -1358,7 +1515,7 @@ module tb_egress;
         frames_to_send = 1 << 30;
       end
       "gate_error": ;
-      "mm_fall", "mm_rise", "tc_move": begin
+      "mm_fall", "mm_rise", "tc_move", "mm_free", "tc_flood", "mm_pending": begin
         mac_preempt  = 1;
         active_ports = 1;
       end
@@ -1395,7 +1552,8 @@ module tb_egress;
     for (int c = 0; c < NUM_CELLS; c++) free_q.push_back(c);
     free_q.shuffle();
     stop_traffic = (test_name == "prio" || test_name == "gcl" || test_name == "gate_error" ||
-                    test_name == "mm_fall" || test_name == "mm_rise" || test_name == "tc_move");
+                    test_name == "mm_fall" || test_name == "mm_rise" || test_name == "tc_move" ||
+                    test_name == "mm_free" || test_name == "tc_flood" || test_name == "mm_pending");
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -1514,6 +1672,12 @@ module tb_egress;
       test_mm_rise();
     end else if (test_name == "tc_move") begin
       test_tc_move();
+    end else if (test_name == "mm_free") begin
+      test_mm_free();
+    end else if (test_name == "tc_flood") begin
+      test_tc_flood();
+    end else if (test_name == "mm_pending") begin
+      test_mm_pending();
     end else if (test_name == "gcl") begin
       test_gcl();
     end else if (test_name == "prio") begin
