@@ -1,9 +1,13 @@
--- Link messages of the MAC merge sublayer between a transmitting and a receiving port.
+-- Egress readers and link messages of the MAC merge sublayer between two ports.
 
 const
-  NP: 3;           -- preemptable class frames
-  NE: 2;           -- express class frames
-  NF: NP + NE;     -- frames 0..NP-1 are preemptable class, NP.. express class
+  NC: 3;           -- traffic classes
+  EXPRESS_CLASS: 2;  -- TC_PREEMPT holds every class below it
+  NF: 4;           -- frames, numbered in queued order within each class
+  NE: 1;           -- express class frames
+  DEPTH: 2;        -- frames in the longest class queue
+  READER_EX: 0;
+  READER_PRE: 1;
   MAXCHUNK: 3;     -- legal fragment points + 1 of the longest frame
   CH: 3;           -- mPackets in flight on the link
   RCH: 1;          -- responds in flight back to the transmitter
@@ -11,6 +15,8 @@ const
 
 type
   frame_t: 0..NF-1;
+  class_t: 0..NC-1;
+  reader_t: 0..1;
   chunk_t: 0..MAXCHUNK;
   count_t: 0..3;   -- frame and fragment counts, modulo 4
   kind_t: enum { M_EXP, M_START, M_CONT, M_VERIFY, M_FAULT };
@@ -39,10 +45,12 @@ var
   vcount: 0..LIMIT;
   active: boolean;       -- o_mm_active, latched at preemptable frame boundaries
   hold: boolean;
-  -- transmitter sources
-  ex_arrived: 0..NE;
-  ex_sent: 0..NE;
-  p_next: 0..NP;
+  -- class queues and readers
+  queued: array [class_t] of 0..DEPTH;
+  head: array [class_t] of 0..DEPTH;
+  held: array [reader_t] of array [0..1] of frame_t;  -- committed, oldest first
+  held_count: array [reader_t] of 0..2;
+  offered: boolean;  -- oldest frame of the express reader offered to the MAC
   -- preemptable frame in progress
   pre_busy: boolean;
   pre_open: boolean;     -- a fragment is on the wire, else preempted
@@ -61,8 +69,8 @@ var
   respond_due: boolean;  -- receiver saw a verify, its transmitter owes a respond
   -- ghost accounting
   fate: array [frame_t] of fate_t;
-  last_p: -1..NF-1;
-  last_e: -1..NF-1;
+  last_delivered: array [class_t] of -1..NF-1;
+  waits_for: array [frame_t] of -1..NF-1;  -- held frame of the preemptable reader not to pass
   -- environment budgets
   loss_left: 0..1;
   fault_left: 0..1;
@@ -70,10 +78,30 @@ var
   restart_left: 0..1;
   hold_left: 0..1;
 
+-- FRAMES
+-- Class 0 holds frame 0, class 1 frames 1 and 2, the express class frame 3.
+function class_of(f: frame_t): class_t;
+begin
+  if f = 0 then return 0; elsif f <= 2 then return 1; endif;
+  return EXPRESS_CLASS;
+end;
+
+function first_of(c: class_t): frame_t;
+begin
+  if c = 0 then return 0; elsif c = 1 then return 1; endif;
+  return 3;
+end;
+
+function class_size(c: class_t): 0..DEPTH;
+begin
+  if c = 1 then return 2; endif;
+  return 1;
+end;
+
+-- Chunks between legal points. A one-chunk frame is too short to preempt.
 function frame_len(f: frame_t): chunk_t;
 begin
-  -- chunks between legal points; a one-chunk frame is too short to preempt
-  if f = 0 then return 3; elsif f = 1 then return 1; elsif f = 2 then return 2; endif;
+  if f = 0 then return 2; elsif f = 1 then return 3; endif;
   return 1;
 end;
 
@@ -136,18 +164,87 @@ begin
   undefine r_next;
 end;
 
+-- READERS
+function other(r: reader_t): reader_t;
+begin
+  return 1 - r;
+end;
+
+function owner(c: class_t): reader_t;
+begin
+  if active & c != EXPRESS_CLASS then return READER_PRE; endif;
+  return READER_EX;
+end;
+
+function holds_class(r: reader_t; c: class_t): boolean;
+begin
+  for i: 0..1 do
+    if i < held_count[r] then
+      if class_of(held[r][i]) = c then return true; endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+function top_held_class(r: reader_t): -1..NC-1;
+var top: -1..NC-1;
+begin
+  top := -1;
+  for i: 0..1 do
+    if i < held_count[r] then
+      if class_of(held[r][i]) > top then top := class_of(held[r][i]); endif;
+    endif;
+  endfor;
+  return top;
+end;
+
+function eligible(r: reader_t; c: class_t): boolean;
+begin
+  if head[c] >= queued[c] | owner(c) != r then return false; endif;
+
+  -- reader change
+  if holds_class(other(r), c) then return false; endif;
+  if r = READER_EX & !active & c <= top_held_class(READER_PRE) then return false; endif;
+  return true;
+end;
+
+function top_eligible(r: reader_t): -1..NC-1;
+var top: -1..NC-1;
+begin
+  top := -1;
+  for c: class_t do
+    if eligible(r, c) then top := c; endif;
+  endfor;
+  return top;
+end;
+
+-- Still waiting in the preemptable reader, not yet started by the MAC.
+function not_started(f: frame_t): boolean;
+begin
+  for i: 0..1 do
+    if i < held_count[READER_PRE] then
+      if held[READER_PRE][i] = f & !(pre_busy & pre_id = f) then return true; endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+procedure take(r: reader_t);
+begin
+  assert held_count[r] > 0 "take from an empty reader";
+  if held_count[r] = 2 then held[r][0] := held[r][1]; endif;
+  held_count[r] := held_count[r] - 1;
+  undefine held[r][held_count[r]];
+  if r = READER_EX then offered := false; endif;
+end;
+
 -- DELIVERY
 procedure deliver(f: frame_t);
 begin
   assert fate[f] != F_DELIVERED "duplicate delivered";
   assert fate[f] = F_NONE "dropped frame delivered";
-  if f < NP then
-    assert f > last_p "preemptable class out of order";
-    last_p := f;
-  else
-    assert f > last_e "express class out of order";
-    last_e := f;
-  endif;
+  assert f > last_delivered[class_of(f)] "class delivered out of queued order";
+  last_delivered[class_of(f)] := f;
   fate[f] := F_DELIVERED;
 end;
 
@@ -162,68 +259,56 @@ begin
   clear_rx();
 end;
 
-startstate "reset"
+procedure initialize(verify: boolean);
+begin
   chan_n := 0;
   undefine chan;
   resp_n := 0;
   enable := true;
-  vstate := V_INITIAL;
+  verify_off := !verify;
+  if verify then vstate := V_INITIAL; else vstate := V_DISABLED; endif;
   vcount := 0;
   active := false;
   hold := false;
-  ex_arrived := 0;
-  ex_sent := 0;
-  p_next := 0;
+  for c: class_t do
+    head[c] := 0;
+    if c = EXPRESS_CLASS then queued[c] := 0; else queued[c] := class_size(c); endif;
+  endfor;
+  for r: reader_t do
+    undefine held[r];
+    held_count[r] := 0;
+  endfor;
+  offered := false;
   clear_pre();
   tx_fc := 0;
   clear_rx();
   respond_due := false;
-  for f: frame_t do fate[f] := F_NONE; endfor;
-  last_p := -1;
-  last_e := -1;
+  for f: frame_t do
+    fate[f] := F_NONE;
+    waits_for[f] := -1;
+  endfor;
+  for c: class_t do last_delivered[c] := -1; endfor;
   loss_left := 1;
   fault_left := 1;
   toggle_left := 1;
-  restart_left := 1;
+  if verify then restart_left := 1; else restart_left := 0; endif;
   hold_left := 1;
-  -- verification disabled by configuration in half the runs
-  verify_off := false;
   update_active();
+end;
+
+startstate "reset"
+  initialize(true);
 endstartstate;
 
 startstate "verification disabled"
-  chan_n := 0;
-  undefine chan;
-  resp_n := 0;
-  enable := true;
-  vstate := V_DISABLED;
-  vcount := 0;
-  active := false;
-  hold := false;
-  ex_arrived := 0;
-  ex_sent := 0;
-  p_next := 0;
-  clear_pre();
-  tx_fc := 0;
-  clear_rx();
-  respond_due := false;
-  for f: frame_t do fate[f] := F_NONE; endfor;
-  last_p := -1;
-  last_e := -1;
-  loss_left := 1;
-  fault_left := 1;
-  toggle_left := 1;
-  restart_left := 0;
-  hold_left := 1;
-  verify_off := true;
-  update_active();
+  initialize(false);
 endstartstate;
 
 -- ENVIRONMENT
-rule "express frame becomes valid"
-  ex_arrived < NE
+rule "express frame queued"
+  queued[EXPRESS_CLASS] < NE
 ==>
-  ex_arrived := ex_arrived + 1;
+  queued[EXPRESS_CLASS] := queued[EXPRESS_CLASS] + 1;
 endrule;
 
 rule "hold raised"
@@ -301,7 +386,10 @@ rule "link fault mid-frame"
   fault_left > 0
 ==>
   fault_left := fault_left - 1;
-  if pre_busy then drop(pre_id); endif;
+  if pre_busy then
+    drop(pre_id);
+    take(READER_PRE);
+  endif;
   clear_pre();
   tx_fc := 0;
   for i: 0..CH-1 do
@@ -358,6 +446,39 @@ rule "partner sends respond"
   resp_n := resp_n + 1;
 endrule;
 
+-- READER STEPS
+-- A reader loads and commits in one step while it holds fewer than two frames. The express
+-- reader offers its oldest frame at any later moment, so a frame of the preemptable reader
+-- can be ready first.
+ruleset r: reader_t do
+  rule "reader commits"
+    held_count[r] < 2 & top_eligible(r) >= 0
+  ==>
+  var c: class_t;
+      f: frame_t;
+  begin
+    c := top_eligible(r);
+    f := first_of(c) + head[c];
+    if r = READER_EX & !active then
+      for i: 0..1 do
+        if i < held_count[READER_PRE] then
+          if class_of(held[READER_PRE][i]) >= c then waits_for[f] := held[READER_PRE][i]; endif;
+        endif;
+      endfor;
+    endif;
+
+    held[r][held_count[r]] := f;
+    held_count[r] := held_count[r] + 1;
+    head[c] := head[c] + 1;
+  endrule;
+endruleset;
+
+rule "express reader offers"
+  held_count[READER_EX] > 0 & !offered
+==>
+  offered := true;
+endrule;
+
 -- TRANSMITTER
 -- Priority at an mPacket boundary: verify, express, resumed fragment, new preemptable frame.
 rule "send verify"
@@ -369,27 +490,33 @@ rule "send verify"
 endrule;
 
 rule "send express frame"
-  ex_sent < ex_arrived & chan_n < CH & !pre_open & vstate != V_SEND
+  offered & chan_n < CH & !pre_open & vstate != V_SEND
 ==>
-  send(M_EXP, 0, 0, true, NP + ex_sent, 0, 1);
-  ex_sent := ex_sent + 1;
+  alias f: held[READER_EX][0] do
+  if waits_for[f] >= 0 then
+    assert !not_started(waits_for[f]) "held frame overtaken after the preemption state fell";
+    waits_for[f] := -1;
+  endif;
+  send(M_EXP, 0, 0, true, f, 0, frame_len(f));
+  endalias;
+  take(READER_EX);
 endrule;
 
 rule "resume preempted frame"
-  pre_busy & !pre_open & !hold & ex_sent = ex_arrived & vstate != V_SEND
+  pre_busy & !pre_open & !hold & !offered & vstate != V_SEND
 ==>
   pre_open := true;
   pre_first := pre_pos;
 endrule;
 
 rule "start preemptable frame"
-  !pre_busy & p_next < NP & ex_sent = ex_arrived & vstate != V_SEND & chan_n < CH
+  !pre_busy & held_count[READER_PRE] > 0 & !offered & vstate != V_SEND & chan_n < CH
   & (!active | !hold)
 ==>
   if active then
     pre_busy := true;
     pre_open := true;
-    pre_id := p_next;
+    pre_id := held[READER_PRE][0];
     pre_pos := 0;
     pre_first := 0;
     pre_fc := tx_fc;
@@ -397,16 +524,16 @@ rule "start preemptable frame"
     tx_fc := wrap(tx_fc);
   else
     -- sent by the express MAC, never preempted
-    send(M_EXP, 0, 0, true, p_next, 0, frame_len(p_next));
+    send(M_EXP, 0, 0, true, held[READER_PRE][0], 0, frame_len(held[READER_PRE][0]));
+    take(READER_PRE);
   endif;
-  p_next := p_next + 1;
 endrule;
 
 -- One chunk goes on the wire. At a legal point with an express frame waiting or a hold,
 -- the fragment must end instead, so this rule is disabled there.
 rule "send chunk"
   pre_open & pre_pos < frame_len(pre_id)
-  & !(pre_pos > pre_first & (ex_sent < ex_arrived | hold))
+  & !(pre_pos > pre_first & (offered | hold))
 ==>
   pre_pos := pre_pos + 1;
 endrule;
@@ -419,13 +546,14 @@ rule "end final fragment"
   else
     send(M_CONT, pre_fc, pre_frag, true, pre_id, pre_first, pre_pos);
   endif;
+  take(READER_PRE);
   clear_pre();
   update_active();
 endrule;
 
 rule "end fragment at legal point"
   pre_open & pre_pos > pre_first & pre_pos < frame_len(pre_id)
-  & (ex_sent < ex_arrived | hold) & chan_n < CH
+  & (offered | hold) & chan_n < CH
 ==>
   if pre_first = 0 then
     send(M_START, pre_fc, 0, false, pre_id, 0, pre_pos);
@@ -501,7 +629,9 @@ endrule;
 -- Every frame is delivered, dropped and counted, lost whole on the link, or still in
 -- reassembly waiting for the next start or a fault. Nothing else may be enabled here.
 rule "quiescent"
-  ex_arrived = NE & ex_sent = NE & p_next = NP & !pre_busy & chan_n = 0 & resp_n = 0
+  queued[EXPRESS_CLASS] = NE & head[0] = class_size(0) & head[1] = class_size(1)
+  & head[EXPRESS_CLASS] = NE & held_count[READER_EX] = 0 & held_count[READER_PRE] = 0
+  & !pre_busy & chan_n = 0 & resp_n = 0
   & !respond_due & !hold & vstate != V_SEND & vstate != V_WAIT & vstate != V_INITIAL
 ==>
   for f: frame_t do
@@ -510,7 +640,8 @@ rule "quiescent"
 endrule;
 
 invariant "reassembly only of preemptable class frames"
-  r_busy -> r_id < NP;
+  r_busy -> class_of(r_id) != EXPRESS_CLASS;
 
-invariant "frame in progress is preemptable"
-  pre_busy -> pre_id < NP;
+invariant "frame in progress is the oldest frame of the preemptable reader"
+  pre_busy -> class_of(pre_id) != EXPRESS_CLASS & held_count[READER_PRE] > 0
+  & held[READER_PRE][0] = pre_id;
