@@ -3,28 +3,41 @@ Foula-TSN protocol models
 
 The MAC merge exchange between two ports is checked with a Murphi model,
 ``dv/tsn/model/murphi/mac_merge.m``, which was written before the merge
-logic of the receive and transmit MACs. ``make tsn-model`` runs it with
+logic of the receive and transmit MACs and later extended with the two
+egress readers that feed the transmitter. ``make tsn-model`` runs it with
 Rumur (Debian package ``rumur``, the generated C compiled with ``-O2
 -mcx16``) and fails unless the checker reports no error within five
-minutes. The target is outside CI. The model explores about 9.4 million
-states in 40 s to two minutes, depending on the load of the machine.
+minutes. The target is outside CI. The model explores about 13.5 million
+states, which took 91 s with the checker limited to two threads.
 
 MAC merge link
 --------------
 
 The model holds one transmitting MAC merge and one receiving MAC merge
 joined by a link that keeps order, and a return path for respond mPackets.
-The transmitter has an express source and a preemptable source. The
-receiver reassembles preemptable frames and delivers both classes. Every
-mPacket kind that can reach the receiver is handled by an explicit case,
-and any other is an error.
+The transmitter's express and preemptable sources are the port's express
+and preemptable readers. The receiver reassembles preemptable frames and
+delivers both classes. Every mPacket kind that can reach the receiver is
+handled by an explicit case, and any other is an error.
+
+Frames wait in class queues in the order they were queued. Classes 0 and 1
+are preemptable (``TC_PREEMPT``) and class 2 is the express class. While
+preemption is active, classes 0 and 1 belong to the preemptable reader and
+class 2 to the express reader. While it is not active, every class belongs
+to the express reader. A reader loads the head of its highest eligible
+class and commits it in the same step, which takes the frame out of its
+queue. The reader then holds the frame until the MAC has taken its last
+word, and it holds at most two frames. The express reader offers its
+oldest frame at any moment after the commit, so a frame of the preemptable
+reader can be ready first. The transmitter takes the express source before
+the preemptable one.
 
 Sizes:
 
-* three preemptable class frames of three, one and two chunks, where a
-  chunk boundary is a legal preemption point (a one-chunk frame is too
-  short to preempt);
-* two express class frames, which become valid at any moment;
+* class 1 with two frames of three and one chunks and class 0 with one
+  frame of two chunks, all queued at reset, where a chunk boundary is a
+  legal preemption point (a one-chunk frame is too short to preempt);
+* one express class frame, queued at any moment;
 * frame count and fragment count modulo 4;
 * three mPackets in flight on the link and one respond on the way back;
 * a verify limit of two.
@@ -44,14 +57,19 @@ configuration.
 Checks
 ------
 
-* Frames of each class are delivered in the order they were sent, whether
-  a preemptable class frame went as preemptable or as express.
+* Frames of each class are delivered in the order they were queued,
+  whether a preemptable class frame went as preemptable or as express.
+* A frame that the preemptable reader holds while preemption is not active
+  is not overtaken by a frame of its own or a lower class that the express
+  reader loads after it.
 * No reassembled frame contains fragments of two frames, and no chunk is
   missing or repeated.
 * No frame is delivered twice, and no dropped frame is delivered.
-* When the run is over, every frame was delivered, dropped and counted,
-  lost whole on the link, or is still in reassembly (see below).
-* No deadlock (Rumur's stuck detection).
+* When the run is over, the queues and readers are empty, and every frame
+  was delivered, dropped and counted, lost whole on the link, or is still
+  in reassembly (see below).
+* No deadlock (Rumur's stuck detection). Because every environment event
+  is limited, this also shows that every held frame leaves its reader.
 
 Rules the model fixes
 ---------------------
@@ -81,6 +99,15 @@ each of them, and the RTL follows them.
   fault ordered sets reach it, which is behind every mPacket already on
   the wire.
 
+The readers follow the reader change rule of the egress specification:
+
+* A committed frame stays with its reader until the MAC has taken its last
+  word, also when the preemption state changes. A frame the transmitter
+  drops at a link fault counts as taken.
+* While a reader holds a frame, the other reader does not load its class.
+* While preemption is not active, the express reader loads only classes
+  above those of the frames the preemptable reader holds.
+
 One rule is not in the specification yet. A lost final fragment leaves its
 frame in reassembly until the next start or a link fault drops it, because
 the receiver has no reassembly timer. The frame holds its cells until
@@ -109,6 +136,39 @@ became a directed test of the MAC unit testbench (``tsn_mac``):
 The lost final fragment is covered by ``rx_errors`` as well: the frame in
 reassembly is dropped as NEW_START by the next start.
 
+The reader change rule was checked the same way, on copies of the model
+with parts of the rule taken out:
+
+===========================================  ===========  ======  ==========================
+readers                                      states       time    result
+===========================================  ===========  ======  ==========================
+with the rule                                13,484,235   91 s    no error
+without the rule                             528          < 1 s   held frame overtaken
+without the rule or the overtaking check     5,925        < 1 s   class 1 out of order
+only the part on held classes                839          < 1 s   held frame overtaken
+only the part for the express reader         239,837      1 s     class 1 out of order
+===========================================  ===========  ======  ==========================
+
+Without the rule, the preemptable reader commits frame 1 of class 1,
+software clears the enable, the express reader commits frame 2 of class 1
+and the MAC sends frame 2 first, because it takes the express source
+first. With the part on held classes alone, the express reader takes the
+class 0 frame in the same way. With the part for the express reader
+alone, the express reader commits frame 1 before verification succeeds,
+the preemptable reader commits frame 2 after it, and frame 2 is ready
+first. The state counts of failing runs vary a little from run to run
+with two threads.
+
+The readers of the RTL keep a loaded frame pending at the head of its
+queue until they commit it, which the model leaves out. In a copy with
+pending frames, the rule does not cover a frame that the preemptable
+reader has loaded but not committed when preemption stops. The express
+reader can then load a lower class, and when it commits that frame after
+the preemptable reader has committed its own, the lower class frame is
+sent first. The delay is one frame. Counting the pending class of the
+preemptable reader in the last part of the rule removes it, and that copy
+passes (1,671,897 states, with link errors and faults left out).
+
 Left out
 --------
 
@@ -122,6 +182,13 @@ Left out
 * The order in which the transmitter picks respond, verify and express at
   a boundary. No check depends on it.
 * Time. Verify timers expire at any moment while a respond is awaited.
+* Pending frames and their giving way to a higher class (see Findings).
+* Gates, the guard band and writes to ``TC_PREEMPT``, which stays at
+  classes 0 and 1.
+* A second express class frame and preemptable class frames queued after
+  reset. Either one made the run take 150 s or more on two threads.
+* The five other classes. Two preemptable classes and the express class
+  give every order of a held class and a later load.
 
 Recovery pipeline
 -----------------
