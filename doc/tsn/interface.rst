@@ -588,7 +588,8 @@ the port's two readers sends it while preemption is active.
   that class, so the frame goes next in strict priority as if it were
   still the head of its class. A frame that a reader has selected but not
   yet taken from its queue gives way as soon as the reader may no longer
-  take its class.
+  take its class, and until it has, the other reader takes no class at or
+  below it.
 - **Order.** Copies of one class leave a port in the order they were
   queued.
 - **Release.** A copy is released when it has left its queue and its last

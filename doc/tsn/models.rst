@@ -108,6 +108,11 @@ The readers follow the reader change rule of the egress specification:
 * While preemption is not active, the express reader loads only classes
   above those of the frames the preemptable reader holds.
 
+The specification lets a class go earlier, when its frame starts as an
+express frame, since nothing can overtake that frame on the wire. The
+model keeps every class until the last word, which delays loads but
+reorders nothing, so it does not check that refinement.
+
 One rule is not in the specification yet. A lost final fragment leaves its
 frame in reassembly until the next start or a link fault drops it, because
 the receiver has no reassembly timer. The frame holds its cells until
@@ -167,7 +172,10 @@ reader can then load a lower class, and when it commits that frame after
 the preemptable reader has committed its own, the lower class frame is
 sent first. The delay is one frame. Counting the pending class of the
 preemptable reader in the last part of the rule removes it, and that copy
-passes (1,671,897 states, with link errors and faults left out).
+passes (1,671,897 states, with link errors and faults left out). The
+specification and the RTL do so: a pending frame whose reader loses its
+class gives way, and until it has, the other reader takes no class at or
+below it.
 
 Left out
 --------
