@@ -154,6 +154,9 @@ module fl_tsn_egr_port
   // also as soon as its reader may no longer take its class.
   logic [NUM_READERS-1:0]             reader_free;
   logic [NUM_READERS-1:0]             reader_load;
+  logic [NUM_READERS-1:0][NUM_TC-1:0] owned;  // classes of a reader, held frames applied
+  logic [NUM_READERS-1:0]             yielding;  // pending frame of a class no longer owned
+  logic [NUM_READERS-1:0][NUM_TC-1:0] yield_block;  // at or below a frame giving way
   logic [NUM_READERS-1:0][NUM_TC-1:0] allowed;  // classes a reader may take, gates aside
   logic [NUM_READERS-1:0][NUM_TC-1:0] candidates;
   logic [NUM_READERS-1:0][  TC_W-1:0] top_class;
@@ -195,8 +198,20 @@ module fl_tsn_egr_port
   // class alone. A preemptable-reader frame whose class is now express also keeps the express
   // reader to the classes above it, so it goes next as if still queued.
   assign ex_block = held_r[READER_PRE] | (i_mm_active ? below_express_r : below_held_r);
-  assign allowed[READER_EX] = ~preempt_mask & ~ex_block;
-  assign allowed[READER_PRE] = preempt_mask & ~held_r[READER_EX];
+  assign owned[READER_EX] = ~preempt_mask & ~ex_block;
+  assign owned[READER_PRE] = preempt_mask & ~held_r[READER_EX];
+
+  // A pending frame that must give way keeps the other reader off its class and those below
+  // until it is back in its queue, so that a lower class does not commit ahead of it.
+  always_comb begin
+    for (int r = 0; r < NUM_READERS; r++) begin
+      yielding[r] = pending[r] && !owned[r][pend_tc_r[r]];
+      yield_block[r] = yielding[r] ? at_or_below(pend_tc_r[r]) : '0;
+    end
+  end
+
+  assign allowed[READER_EX] = owned[READER_EX] & ~yield_block[READER_PRE];
+  assign allowed[READER_PRE] = owned[READER_PRE] & ~yield_block[READER_EX];
   assign candidates[READER_EX] = head_valid & i_gate_open & fits & ~pend_mask & allowed[READER_EX];
   assign candidates[READER_PRE] = head_valid & i_gate_open & fits & ~pend_mask &
       allowed[READER_PRE];
@@ -557,6 +572,13 @@ module fl_tsn_egr_port
     for (int r = 0; r < NUM_READERS; r++) begin
       claimed[r] = held_r[r] | (pending[r] ? class_bit(pend_tc_r[r]) : '0);
     end
+  end
+
+  for (genvar r = 0; r < NUM_READERS; r++) begin : g_yield_check
+    a_commit_below_yield :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        commit[r] && yielding[1-r] |-> pend_tc_r[r] > pend_tc_r[1-r])
+    else $error("fl_tsn_egr_port: commit at or below a frame that is giving way");
   end
 
   a_class_one_reader :
