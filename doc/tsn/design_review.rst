@@ -136,3 +136,107 @@ outside one. The reviewer checked its cases on a small model of the plan.
      - The specification states that a verify or respond mPacket with a
        fault counts MM_SMD_ERR only.
      - ``tsn_mac/rx_start_lanes``
+
+Reader change review
+--------------------
+
+The plan for frame order across a change of the preemption state was
+reviewed in the same way, with the requirements, the architecture, the
+specification and the plan only. In that plan a committed frame stays with
+its reader until the MAC has taken its last word, the other reader does not
+take its class meanwhile, and while preemption is not active the express
+reader takes only classes above those the preemptable reader holds. The
+reviewer worked the cases by hand. Two rows (RC9 and RC10) were found while
+the amended plan was built and modelled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RC1
+     - The preemptable reader has class 5 pending when ``TC_PREEMPT`` makes
+       class 5 express. The reviewer expected the idle express reader to
+       load and commit the same queue head.
+     - none
+     - Not a fault. A class pending at one reader is already kept from the
+       other. An assertion now checks that no class is pending or held at
+       both readers.
+     - assertion ``a_class_one_reader``
+   * - RC2
+     - A class 3 frame is committed under the first-fragment check at a
+       close that a hold covers, then ``MM_EN`` is cleared. The frame goes
+       out whole as an express frame and ends about 660 ns into the held
+       window, later still behind a class 7 burst.
+     - major
+     - None in this change. Listed in the known issues.
+     - not tested
+   * - RC3
+     - With preemption off, a class 2 frame waits until the last word of a
+       held 1,528-byte class 3 frame is taken, then its start delay runs
+       with the wire idle, so it starts about 1,600 ns after it became
+       eligible against 1,282.8 ns.
+     - major
+     - A held frame frees its class when the MAC starts it as an express
+       frame, since nothing can overtake it then.
+     - ``tsn_egress/mm_free``
+   * - RC4
+     - ``TC_PREEMPT`` goes from 0x0F to 0x00 with preemption active while
+       the preemptable reader holds a class 3 frame, and class 0 floods.
+       The held frame and every later class 3 frame wait without bound.
+     - major
+     - The express reader takes only classes above a held preemptable
+       reader frame whose class is no longer preemptable, with preemption
+       active too.
+     - ``tsn_egress/tc_flood``, ``tsn_top/order_tc_preempt``
+   * - RC5
+     - After preemption becomes active, a class 7 frame waits for a whole
+       frame that the express reader took before the change, about
+       1,240 ns against the 162 ns of the addFragSize table.
+     - major
+     - The specification states this one-time whole-frame wait.
+     - ``tsn_egress/mm_rise``, ``tsn_top/order_start``
+   * - RC6
+     - The preemptable reader holds a short class 3 frame and a class 6
+       frame behind it when preemption stops, so a class 5 frame waits for
+       both.
+     - minor
+     - Not a fault. A reader commits a frame only once the frame ahead is
+       formed to its last word, and the output FIFO holds four words
+       against seven or more in a frame, so the older frame has started.
+       Started as preemptable, it keeps preemption active until it ends.
+     - assertion ``a_held_overflow``
+   * - RC7
+     - Frames committed before a link fault stay offered and are sent
+       after it, with no gate check.
+     - minor
+     - None in this change. Listed in the known issues.
+     - not tested
+   * - RC8
+     - The plan named no test and no model change.
+     - minor
+     - Unit, top-level and model checks added.
+     - ``tsn_egress/mm_fall``, ``tsn_top/order_stop_*``,
+       ``tsn_top/order_random_*``, ``make tsn-model``
+   * - RC9
+     - A held frame starts in the cycle in which preemption becomes
+       active. It goes out as preemptable while the transmit MAC showed
+       egress preemption as not active for its whole length, so an express
+       frame of its class could preempt it and end first.
+     - minor
+     - The MAC's preemption state follows a preemptable frame from its
+       first word.
+     - assertion ``a_active_format`` (no directed test)
+   * - RC10
+     - The preemptable reader has a frame pending when preemption stops.
+       Before it gives way, the express reader loads and commits a lower
+       class, which then leaves first. Found by the MAC merge model with
+       pending frames.
+     - minor
+     - A pending frame whose reader loses its class gives way, and until
+       it has, the other reader takes no class at or below it.
+     - ``tsn_egress/mm_pending``, assertion ``a_commit_below_yield``
