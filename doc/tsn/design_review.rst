@@ -199,7 +199,8 @@ the amended plan was built and modelled.
        1,240 ns against the 162 ns of the addFragSize table.
      - major
      - The specification states this one-time whole-frame wait.
-     - ``tsn_egress/mm_rise``, ``tsn_top/order_start``
+     - the order only, in ``tsn_egress/mm_rise`` and
+       ``tsn_top/order_start``; no test measures the wait
    * - RC6
      - The preemptable reader holds a short class 3 frame and a class 6
        frame behind it when preemption stops, so a class 5 frame waits for
