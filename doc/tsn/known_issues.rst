@@ -128,6 +128,30 @@ Weaknesses
    * - preemptable start after express
      - Express frames that delay a preemptable frame's start are not
        included in its guard band.
+   * - frame held across a stop of preemption
+     - A preemptable frame committed under the first-fragment check at a
+       close that a hold covers goes out whole as an express frame when
+       preemption stops before it starts, so it can end after its gate
+       closes, inside the held window, and later still behind higher
+       classes (design review RC2). No test covers it.
+   * - committed frames across a link fault
+     - Frames a reader took from their queues before a link fault stay
+       offered and are sent after it without a new gate check (design
+       review RC7). No test covers it.
+   * - express class behind a held frame
+     - After ``TC_PREEMPT`` makes a class express while the preemptable
+       reader holds a frame of it, lower express classes wait for that
+       frame, which does not start or resume while the hold is in force.
+       A lower express class can then miss a window that the hold
+       protects. Found by reading; not tested.
+   * - reader change without a directed test
+     - Two parts of the reader change are checked by assertions only: the
+       transmit MAC's preemption state taking the format of a preemptable
+       frame started in the cycle in which preemption becomes active, and
+       the few cycles in which a pending frame gives way and the other
+       reader takes no class at or below it. No test reaches either
+       moment (a probe that put back the old transmit logic passed every
+       ``tsn_mac`` test).
    * - hold look-ahead
      - The hold looks one entry ahead, so ``HOLD_ADVANCE`` must be shorter
        than the entry before each set-and-hold entry.
