@@ -152,6 +152,12 @@ Weaknesses
        reader takes no class at or below it. No test reaches either
        moment (a probe that put back the old transmit logic passed every
        ``tsn_mac`` test).
+   * - short fragment off an 8-byte boundary
+     - A start or continuation mPacket with a good mCRC that ends off an
+       8-byte boundary with fewer than 60 frame bytes in all is dropped as
+       FRAG_CNT with ``MM_ASSY_ERR``. The reference model accepts RUNT or
+       FRAG_CNT there and counts no ``MM_ASSY_ERR``, so no test sends the
+       case. The specification does not settle which reason comes first.
    * - hold look-ahead
      - The hold looks one entry ahead, so ``HOLD_ADVANCE`` must be shorter
        than the entry before each set-and-hold entry.
