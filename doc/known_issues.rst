@@ -64,10 +64,10 @@ Missed targets and features not yet built
        cluster experiments inject backward faults only.
    * - CI time
      - ``.ci/run`` passes pinned to 2 cores with every other job kept off
-       them, in 3,067 s (51 minutes) for the release commit and in 4,062 s
-       (68 minutes) for a later commit on a machine with slower cores.
-       Both are inside CI's limit but past the aim of 30 minutes, which
-       only a machine with more cores meets.
+       them, in 3,067 s (51 minutes) for the release commit, and in 4,062 s
+       (68 minutes) and 4,745 s (79 minutes) for later commits on machines
+       with slower cores. All are inside CI's limit but past the aim of 30
+       minutes, which only a machine with more cores meets.
    * - hold before placement
      - ``make synth`` of the whole design (the release's RTL) meets 425 MHz
        at WC (+381.3 ps), but its hold check at BC with the ideal clock is

@@ -221,6 +221,7 @@ each of `exp1` to `exp6`, `exp5_standard` and `rate_correction` took 172 to
 |---|---|---|---|---|---|
 | commit 44e71b8 (both blocks), fresh clone, empty HOME, CI=true, in a cpuset of 2 cores that no other job used | 2 cores | 291 and 60 mutants | 3,067 s (51 min) | 6,004 | passes |
 | commit 7543436 (both blocks, Foula-TTE's RTL that of 44e71b8), the same way on another machine with slower cores | 2 cores | 294 and 60 mutants | 4,062 s (68 min) | 7,964 | passes |
+| commit 92210d1 (both blocks, Foula-TTE's RTL that of 44e71b8), the same way on a machine with slower cores still | 2 cores | 313 and 60 mutants | 4,745 s (79 min) | 9,393 | passes |
 
 The other six cores of the machine ran synthesis, the gate-level steps and
 the Murphi models meanwhile. In this run the simulation builds took about
@@ -230,8 +231,12 @@ In the run of commit 7543436 the other six cores stayed idle. The test
 stage took 2,638 s and 4,137 CPU-s, the mutants 544 s and 745 CPU-s, and
 Foula-TSN's stages 1,314 CPU-s. The cluster suite, whose RTL and tests are
 those of commit 44e71b8, took 3,591 CPU-s against 2,468 there, so that
-machine's cores were about 1.45 times slower. The aim of 30 minutes is met
-only on a machine with more cores.
+machine's cores were about 1.45 times slower. In the run of commit 92210d1
+the other six cores ran little but the Murphi models. The test stage took
+3,479 s and 5,563 CPU-s, the mutants 391 s and 747 CPU-s, and Foula-TSN's
+stages 1,458 CPU-s. The unchanged cluster suite took 4,874 CPU-s, about
+twice the release run's. The aim of 30 minutes is met only on a machine
+with more cores.
 
 #### Synthesis (`make synth`, ASAP7, slow corner WC, 425 MHz)
 
@@ -484,26 +489,24 @@ and `tsn-mutants-ci`. Failing tests listed in
 ### Measured results
 
 Figures come from the Foula-TSN stages of the 2-core `.ci/run` of commit
-7543436 (see Foula-TTE's CI time), unless a row says otherwise. Later
+92210d1 (see Foula-TTE's CI time), unless a row says otherwise. Later
 commits change only documentation.
 
 | suite | tests | result |
 |---|---|---|
-| top level (`tsn_top`) | 58 | 54 pass, 4 fail (listed) |
-| unit: receive and transmit MACs (`tsn_mac`) | 24 | 23 pass, 1 fails (listed) |
+| top level (`tsn_top`) | 69 | 65 pass, 4 fail (listed) |
+| unit: receive and transmit MACs (`tsn_mac`) | 26 | all pass |
 | unit: ingress and forwarding (`tsn_fwd`) | 9 | all pass |
 | unit: buffer manager (`tsn_bufmgr`) | 13 | all pass |
-| unit: egress with the gate engine (`tsn_egress`) | 18 | all pass |
+| unit: egress with the gate engine (`tsn_egress`) | 24 | all pass |
 | unit: FRER commit path (`tsn_frer`) | 8 | all pass |
 | unit: sequence recovery (`tsn_frer_rcvy`) | 13 | all pass |
 | unit: registers (`tsn_regs`) | 11 | all pass |
 
-The five failures are two bench faults in the quota tests, whose drain ends
-while copies are still queued, a DISCARDED count of one recovery instance
-that disagrees with the model in the two FRER tests, and in
-`tsn_mac/rx_start_enum` an express frame shorter than 64 bytes with a bad
-FCS that the receiver counts as RUNT where the specification gives FCS.
-Each is in the known issues with what was found.
+The four failures are two bench faults in the quota tests, whose drain ends
+while copies are still queued, and a DISCARDED count of one recovery
+instance that disagrees with the model in the two FRER tests. Each is in
+the known issues with what was found.
 
 | figure | test | measured | target |
 |---|---|---|---|
@@ -514,10 +517,10 @@ Each is in the known issues with what was found.
 | express wait with preemption off, whole core | `tsn_top/express_wait_off` | 521 cycles (1,226 ns) beyond the idle latency | 1,282.8 ns |
 | express wait behind preemptable frames, the MACs alone, addFragSize 0, 1, 2, 3 | `tsn_mac/latency_0` to `latency_3` | 120.0, 171.8, 218.8, 270.6 ns | 162.0, 213.2, 264.4, 315.6 ns |
 | express wait with preemption off, the MACs alone | `tsn_mac/latency_off` | 1,242.4 ns | 1,282.8 ns |
-| MAC merge link model | `make tsn-model` of commit 44e71b8, `mac_merge` | no error, 9,392,174 states | |
-| recovery pipeline model | `make tsn-model` of commit 44e71b8, `frer_recovery` | no error, 517,539 states | |
-| mutants, 30 rows | `make tsn-mutants-ci` | 23 killed (three by a second test), 3 shown equivalent with eqy, 2 waived, 2 survivors listed (M04, M15); 424 CPU-s | |
+| MAC merge link model with the egress readers | `make tsn-model` of commit f42e0d5 (the models of 92210d1), `mac_merge` | no error, 13,484,235 states | |
+| recovery pipeline model | `make tsn-model` of commit f42e0d5, `frer_recovery` | no error, 517,539 states | |
+| mutants, 30 rows | `make tsn-mutants-ci` | 23 killed (three by a second test), 3 shown equivalent with eqy (rerun on the receiver of 92210d1 by `make tsn-mutants-equiv`), 2 waived, 2 survivors listed (M04, M15); 400 CPU-s | |
 
 No synthesis or layout of Foula-TSN has been run, so the 425 MHz target is
-not measured. Its stages took 1,314 CPU-s of the 2-core `.ci/run`, against
+not measured. Its stages took 1,458 CPU-s of the 2-core `.ci/run`, against
 a share of 2,400.
